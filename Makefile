@@ -10,7 +10,7 @@ PYTHON     ?= python3
 # Tests register themselves in these fragments: each appends its name to
 # TESTS and defines a target test-<name> that exits non-zero on failure.
 TESTS      :=
-include $(sort $(wildcard dv/unit/*/test.mk) $(wildcard dv/tb/test.mk) $(wildcard dv/model/test.mk) $(wildcard sw/test.mk))
+include $(sort $(wildcard dv/unit/*/test.mk) $(wildcard dv/tb/*.mk) $(wildcard dv/model/test.mk) $(wildcard sw/test.mk))
 
 # Builds
 TOP          := sec_top
@@ -102,6 +102,16 @@ elab-thp:
 synth:
 	@test -n "$(UNIT)" || { echo 'usage: make synth UNIT=<module> [PARAMS="-set NAME=VALUE ..."]'; exit 2; }
 	@BUILD=$(BUILD) bash syn/synth.sh $(UNIT) "$(PARAMS)"
+
+# Whole block at the place-and-route sizes of syn/pnr.mk, into
+# $(BUILD)/synth/sec_top_<kind>/
+include syn/pnr.mk
+BUILD_KIND ?= dfe
+
+.PHONY: synth-top
+synth-top:
+	@case "$(BUILD_KIND)" in dfe|thp) ;; *) echo 'usage: make synth-top [BUILD_KIND=dfe|thp]'; exit 2;; esac
+	@BUILD=$(BUILD) SEC_RUN=$(TOP)_$(BUILD_KIND) bash syn/synth.sh $(TOP) "$(PNR_PARAMS_$(BUILD_KIND))"
 
 # Mutants
 mutants:

@@ -42,6 +42,7 @@ module sec_tb #(
   // Line models
   logic [TXSYM_W-1:0] pcs_symbols;
   logic signed [`SEC_LEVEL_W-1:0] far_levels[PAIRS];
+  logic signed [`SEC_TXDAC_W-1:0] far_words[PAIRS];
   logic [`SEC_PHASE_W-1:0] far_phase;
   int far_slip;
   longint line_signal[PAIRS];
@@ -64,7 +65,8 @@ module sec_tb #(
       .clk        (clk),
       .step       (beat_next),
       .train_state(train_state),
-      .levels     (far_levels)
+      .levels     (far_levels),
+      .words      (far_words)
   );
 
   sec_phase_interp_model u_interp (
@@ -79,7 +81,7 @@ module sec_tb #(
   sec_cable_model u_cable (
       .clk        (clk),
       .step       (beat_next),
-      .far_levels (far_levels),
+      .far_words  (far_words),
       .phase      (far_phase),
       .slip       (far_slip),
       .tx_valid   (m_txdac_valid),
@@ -405,5 +407,10 @@ module sec_tb #(
   `include "sec_tb_regs.svh"
   `include "sec_tb_tests.svh"
   `include "sec_tb_train.svh"
+  `include "sec_tb_startup.svh"
+  `include "sec_tb_track.svh"
+  `include "sec_tb_irq.svh"
+  `include "sec_tb_diag.svh"
+  `include "sec_tb_thp.svh"
 
 endmodule

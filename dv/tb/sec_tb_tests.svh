@@ -427,7 +427,15 @@ task automatic run_test();
     name == "top_swap_adapt_400": test_swap_adapt(name, 400, 1'b1);
     name == "top_swap_adapt_200": test_swap_adapt(name, 200, 1'b0);
     name == "top_train_short": test_train_short(name, 400);
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found = 1'b0;
+      run_startup_test(name, found);
+      if (!found) run_track_test(name, found);
+      if (!found) run_irq_test(name, found);
+      if (!found) run_diag_test(name, found);
+      if (!found) run_thp_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask
 

@@ -11,8 +11,7 @@ TESTS += $(TOP_TESTS)
 
 TB_DIR    := dv/tb
 TB_OUT    := $(BUILD)/tb
-TB_SOURCES := $(TB_DIR)/sec_tb.sv $(TB_DIR)/sec_tb_tasks.svh $(TB_DIR)/sec_tb_tests.svh \
-              $(TB_DIR)/sec_tb_regs.svh $(TB_DIR)/sec_tb_train.svh $(wildcard dv/bfm/*.sv) $(wildcard dv/models/*.sv) \
+TB_SOURCES := $(TB_DIR)/sec_tb.sv $(wildcard $(TB_DIR)/sec_tb_*.svh) $(wildcard dv/bfm/*.sv) $(wildcard dv/models/*.sv) \
               rtl/checkers/sec_top_chk.sv
 TB_RTL    := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_dfe.f rtl/checkers.f 2>/dev/null)
 TB_FLAGS  := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Irtl -I$(TB_DIR) \

@@ -1,0 +1,8 @@
+// Interrupt, counter and retrain tests, included in sec_tb
+
+task automatic run_irq_test(string name, output bit found);
+  found = 1'b1;
+  case (1'b1)
+    default: found = 1'b0;
+  endcase
+endtask

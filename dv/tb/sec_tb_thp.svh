@@ -1,0 +1,313 @@
+// THP build tests, included in sec_tb
+
+// Partner modulo counts by beat since reset, aligned with far_sent
+logic [`SEC_PAIRS*`SEC_FOLD_COUNT_W-1:0] far_folds[$];
+
+always @(posedge clk) begin
+  if (reset) far_folds.delete();
+  else if (beat_next)
+    far_folds.push_back({
+      `SEC_FOLD_COUNT_W'(u_far.fold_count[3]),
+      `SEC_FOLD_COUNT_W'(u_far.fold_count[2]),
+      `SEC_FOLD_COUNT_W'(u_far.fold_count[1]),
+      `SEC_FOLD_COUNT_W'(u_far.fold_count[0])
+    });
+end
+
+// PCS levels of +15 and -15 only, at random, while peak_levels is set
+bit peak_levels = 1'b0;
+int peak_sign = 0;
+
+always @(posedge clk) begin
+  if (peak_levels && beat_next) begin
+    logic [TXSYM_W-1:0] word;
+    for (int p = 0; p < PAIRS; p++) begin
+      bit high = (peak_sign > 0) || (peak_sign == 0 && $urandom_range(1));
+      word[`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W] = high ? 4'd15 : 4'd0;
+    end
+    u_pcs.hold_symbols <= word;
+  end
+end
+
+// Cable, THP set and partner precoder at one rate, stream not yet started
+task automatic thp_line_setup(string cable, int rate);
+  set_rate(rate);
+  line_load(cable, rate);
+  u_far.mode = u_far.FAR_PAM16;
+  u_far.load_precoder($sformatf("%s/partner_thp_%s_%0d.txt", cases_dir, cable, rate));
+  u_far.precode = 1'b1;
+  coef_set_read($sformatf("%s/coef_thp_%s_%0d.txt", cases_dir, cable, rate));
+  for (int p = 0; p < PAIRS; p++)
+    coef_set.push_front('{`SEC_REG_DELAY0 + p, (echo_round_trip(rate) - `SEC_ALIGN_OFFSET) << 8});
+  coef_set.push_front('{`SEC_REG_CTRL, ctrl_value(rate)});
+  coef_set_load();
+endtask
+
+// Both classes before the first beat, so the whole run is compared
+task automatic thp_first_swap();
+  swap_request(`SEC_SWAP_BOTH);
+  stream_start();
+  swap_wait_done();
+endtask
+
+function automatic bit is_precoder_word(logic [`SEC_MM_ADDR_W-1:0] address);
+  int offset = int'(address[`SEC_WIN_OFS_W-1:0]);
+  return address >= `SEC_SHADOW_BASE && offset >= `SEC_OFS_THP &&
+      offset < `SEC_OFS_THP + PAIRS * `SEC_THP_TAPS;
+endfunction
+
+// Writes every precoder word of the set; tap selects the value for pair p, tap k
+typedef enum int {
+  TAPS_LOW,
+  TAPS_HIGH,
+  TAPS_ALTERNATE
+} taps_kind_t;
+
+function automatic logic [31:0] extreme_tap(taps_kind_t kind, int k);
+  logic [31:0] low = coef_extend(32'd1 << (`SEC_COEF_W - 1));
+  logic [31:0] high = coef_extend((32'd1 << (`SEC_COEF_W - 1)) - 1);
+  case (kind)
+    TAPS_LOW:  return low;
+    TAPS_HIGH: return high;
+    default:   return (k % 2 == 0) ? high : low;
+  endcase
+endfunction
+
+task automatic precoder_set_extreme(taps_kind_t kind);
+  foreach (coef_set[i])
+    if (is_precoder_word(coef_set[i].address))
+      coef_set[i].data = extreme_tap(
+          kind, (int'(coef_set[i].address[`SEC_WIN_OFS_W-1:0]) - `SEC_OFS_THP) % `SEC_THP_TAPS
+      );
+endtask
+
+// Small changes on the precoder words alone
+task automatic precoder_set_perturb(int unsigned seed);
+  int unsigned state = seed;
+  foreach (coef_set[i]) begin
+    if (!is_precoder_word(coef_set[i].address)) continue;
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    coef_set[i].data = coef_extend(coef_set[i].data + 32'(int'(state % 101) - 50));
+  end
+endtask
+
+// Loads the precoder words of the set into the shadow bank
+task automatic precoder_set_load();
+  mm_word_t full_set[$] = coef_set;
+  coef_set.delete();
+  foreach (full_set[i]) if (is_precoder_word(full_set[i].address)) coef_set.push_back(full_set[i]);
+  coef_set_load(1'b1);
+  coef_set = full_set;
+endtask
+
+task automatic precoder_set_verify(logic [`SEC_MM_ADDR_W-1:0] base, string what);
+  mm_word_t full_set[$] = coef_set;
+  coef_set.delete();
+  foreach (full_set[i]) if (is_precoder_word(full_set[i].address)) coef_set.push_back(full_set[i]);
+  coef_set_verify(base, what);
+  coef_set = full_set;
+endtask
+
+task automatic precoder_swap();
+  swap_request(`SEC_SWAP_TX);
+  swap_wait_done();
+endtask
+
+task automatic overflow_check(string what);
+  logic [31:0] status;
+  mm_read(`SEC_REG_IRQ_STATUS, status);
+  if (status[`SEC_IRQ_OVF_THP]) fail($sformatf("IRQ_STATUS.OVF_THP set %s (%h)", what, status));
+endtask
+
+// Folded decisions against the partner's levels, and how often its modulo
+// count was nonzero. Printed only, the exact check is the model's.
+task automatic report_folds();
+  int wrapped = 0, compared = 0;
+  for (int b = FLUSH + FFE_PRE; b < u_decision_sink.beat_data.size(); b++) begin
+    int n = b - FFE_PRE;
+    if (n < FAR_DELAY || n - FAR_DELAY >= far_folds.size()) continue;
+    for (int p = 0; p < PAIRS; p++) begin
+      compared++;
+      if (far_folds[n-FAR_DELAY][`SEC_FOLD_COUNT_W*p+:`SEC_FOLD_COUNT_W] != 0) wrapped++;
+    end
+  end
+  $display("partner modulo count nonzero on %0d of %0d compared decisions", wrapped, compared);
+  report_symbol_errors();
+endtask
+
+task automatic test_thp_frozen(string name, string cable, int rate, int beats);
+  test_begin({name, ".trace"});
+  thp_line_setup(cable, rate);
+  thp_first_swap();
+  coef_set_verify(`SEC_LIVE_BASE, "live window after the swap");
+  wait_beats(beats);
+  check_counts();
+  overflow_check("after the run");
+  report_folds();
+  test_end(name);
+endtask
+
+// Our precoder at its largest taps on levels of +15 and -15, so the sum in
+// Q5.19 wraps many times over. Each set comes in by a precoder-only swap.
+task automatic test_thp_wrap(string name);
+  taps_kind_t kinds[3] = '{TAPS_LOW, TAPS_HIGH, TAPS_ALTERNATE};
+  int signs[3] = '{0, 1, -1};
+  test_begin({name, ".trace"});
+  peak_levels = 1'b1;
+  u_pcs.hold = 1'b1;
+  thp_line_setup("mid", 400);
+  thp_first_swap();
+  wait_beats(FLUSH);
+
+  foreach (kinds[i]) begin
+    precoder_set_extreme(kinds[i]);
+    precoder_set_load();
+    precoder_swap();
+    precoder_set_verify(`SEC_LIVE_BASE, "live precoder after the swap");
+    foreach (signs[s]) begin
+      peak_sign = signs[s];
+      wait_beats(300);
+    end
+    overflow_check($sformatf("with precoder set %0d", i));
+  end
+  check_counts();
+  test_end(name);
+endtask
+
+// Storage starts random (+verilator+rand+reset+2) and the line runs through
+// reset, so the precoder takes its first beats with power-up taps. INIT
+// clears them, and from there every m_txdac word is compared.
+task automatic test_thp_random_init(string name);
+  trace_open({name, ".trace"});
+  set_rate(400);
+  line_load("mid", 400);
+  u_far.mode = u_far.FAR_PAM16;
+  u_far.load_precoder($sformatf("%s/partner_thp_mid_400.txt", cases_dir));
+  u_far.precode = 1'b1;
+  stream_start();
+  wait_cycles(16);
+  reset <= 1'b0;
+  #0.1;
+  wait_cycles(24);
+  training_halt();
+
+  coef_set_read($sformatf("%s/coef_thp_mid_400.txt", cases_dir));
+  for (int p = 0; p < PAIRS; p++)
+    coef_set.push_front('{`SEC_REG_DELAY0 + p, (echo_round_trip(400) - `SEC_ALIGN_OFFSET) << 8});
+  coef_set_load();
+  swap_request(`SEC_SWAP_BOTH);
+  swap_wait_done();
+  coef_set_verify(`SEC_LIVE_BASE, "live window after the swap");
+  wait_beats(FLUSH + 2000);
+  check_counts();
+  overflow_check("after the run");
+  report_folds();
+  test_end(name);
+endtask
+
+// From IDLE to TRACK with the partner precoding, the THP set swapped in,
+// then precoder-only swaps while every receive class tracks.
+task automatic test_thp_swap_precoder(string name);
+  logic [31:0] status;
+  mm_word_t previous[$];
+  test_begin({name, ".trace"});
+  step_write(CLASS_ECHO, ROW_TRACK, 14);
+  step_write(CLASS_NEXT, ROW_TRACK, 14);
+  step_write(CLASS_FFE, ROW_TRACK, 24);
+  thp_line_setup("mid", 400);
+  u_cable.truncate(ECHO_TAPS, NEXT_TAPS);
+  u_far.follow_state = 1'b1;
+  u_pcs.follow_state = 1'b1;
+  training_short(PHASE_BEATS);
+  ctrl_write(ctrl_training(400, 1'b1, 1'b1));
+  stream_start();
+  training_start();
+  wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
+  swap_request(`SEC_SWAP_BOTH);
+  swap_wait_done();
+
+  for (int round = 0; round < 3; round++) begin
+    wait_beats(FLUSH + 200);
+    previous = coef_set;
+    precoder_set_perturb(71 + round);
+    precoder_set_load();
+    precoder_swap();
+    mm_read(`SEC_REG_STATUS, status);
+    if (status[`SEC_STAT_FROZEN]) fail($sformatf("adaptation still frozen after swap %0d", round));
+    if (status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W] !== `SEC_ST_TRACK)
+      fail($sformatf("TRAIN_STATE %0d after swap %0d", status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W],
+                     round));
+    precoder_set_verify(`SEC_LIVE_BASE, "live precoder after the swap");
+    begin
+      mm_word_t current[$] = coef_set;
+      coef_set = previous;
+      precoder_set_verify(`SEC_SHADOW_BASE, "shadow precoder after the swap");
+      coef_set = current;
+    end
+  end
+  wait_beats(500);
+  check_counts();
+  overflow_check("after the swaps");
+  report_folds();
+  test_end(name);
+endtask
+
+// Decisions whose FEXT span (lags 2 to 17) holds an aggressor decision with
+// a nonzero modulo count, where u and the folded level differ by 32 k
+task automatic report_fext_wraps(output int wrapped, output int compared);
+  wrapped = 0;
+  compared = 0;
+  for (int b = FLUSH + FFE_PRE; b < u_decision_sink.beat_data.size(); b++) begin
+    int n = b - FFE_PRE;
+    if (n - FAR_DELAY - FEXT_TAPS - 1 < 0 || n - FAR_DELAY >= far_folds.size()) continue;
+    for (int p = 0; p < PAIRS; p++) begin
+      bit any = 1'b0;
+      for (int q = 0; q < PAIRS; q++)
+        for (int lag = 2; lag < 2 + FEXT_TAPS; lag++)
+          if (q != p && far_folds[n-FAR_DELAY-lag][`SEC_FOLD_COUNT_W*q+:`SEC_FOLD_COUNT_W] != 0)
+            any = 1'b1;
+      compared++;
+      if (any) wrapped++;
+    end
+  end
+  $display("decisions with a wrapped aggressor in the FEXT span: %0d of %0d", wrapped, compared);
+endtask
+
+// Long cable, where the partner's modulo count is nonzero on about half the
+// beats, with the set's FEXT taps. A slicer that fed folded levels to FEXT
+// would miss by 32 X k and the model comparison would fail.
+task automatic test_thp_fext_wrap(string name);
+  int wrapped, compared;
+  test_begin({name, ".trace"});
+  thp_line_setup("long", 400);
+  thp_first_swap();
+  wait_beats(FLUSH + 3000);
+  check_counts();
+  overflow_check("after the run");
+  report_folds();
+  report_fext_wraps(wrapped, compared);
+  if (wrapped * 2 < compared) fail("fewer than half the decisions see a wrapped aggressor");
+  test_end(name);
+endtask
+
+task automatic run_thp_test(string name, output bit found);
+  found = 1'b1;
+  if (THP == 0 && name.substr(0, 7) == "top_thp_") $fatal(1, "%s needs the THP build", name);
+  case (1'b1)
+    name == "top_thp_frozen_short_400": test_thp_frozen(name, "short", 400, 3000);
+    name == "top_thp_frozen_short_200": test_thp_frozen(name, "short", 200, 3000);
+    name == "top_thp_frozen_mid_400": test_thp_frozen(name, "mid", 400, 3000);
+    name == "top_thp_frozen_mid_200": test_thp_frozen(name, "mid", 200, 3000);
+    name == "top_thp_frozen_long_400": test_thp_frozen(name, "long", 400, 3000);
+    name == "top_thp_frozen_long_200": test_thp_frozen(name, "long", 200, 3000);
+    name == "top_thp_impulse_400": test_impulse(name, 400, 5);
+    name == "top_thp_impulse_200": test_impulse(name, 200, 5);
+    name == "top_thp_wrap": test_thp_wrap(name);
+    name == "top_thp_random_init": test_thp_random_init(name);
+    name == "top_thp_swap_precoder": test_thp_swap_precoder(name);
+    name == "top_thp_fext_wrap": test_thp_fext_wrap(name);
+    default: found = 1'b0;
+  endcase
+endtask

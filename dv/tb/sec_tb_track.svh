@@ -1,0 +1,258 @@
+// Timing recovery and tracking tests, included in sec_tb
+
+localparam int PHASE_CODES = 1 << `SEC_PHASE_W;
+localparam int LOCK_POLL = 128;
+localparam int TRACK_SETTLE = 2048;
+
+// Far-end sampling position in codes, slips included
+function automatic int far_position();
+  return far_slip * PHASE_CODES + int'(far_phase);
+endfunction
+
+// Sampling position over the beats since the last phase_watch_start
+bit phase_watch_on = 1'b0;
+int phase_low, phase_high, phase_beats;
+longint phase_sum;
+
+always @(posedge clk) begin
+  if (phase_watch_on && beat_next) begin
+    int position = far_position();
+    if (position < phase_low) phase_low = position;
+    if (position > phase_high) phase_high = position;
+    phase_sum += position;
+    phase_beats++;
+  end
+end
+
+task automatic phase_watch_start();
+  phase_low = far_position();
+  phase_high = phase_low;
+  phase_sum = 0;
+  phase_beats = 0;
+  phase_watch_on = 1'b1;
+endtask
+
+function automatic real phase_mean();
+  return phase_beats == 0 ? real'(far_position()) : real'(phase_sum) / real'(phase_beats);
+endfunction
+
+task automatic phase_report(string what);
+  $display("%s: sampling position %0.2f codes on average, %0d to %0d over %0d beats", what,
+           phase_mean(), phase_low, phase_high, phase_beats);
+endtask
+
+// STATUS.LOCK and IRQ_STATUS.LOCK_LOST as read over MM
+task automatic lock_read(output bit locked, output bit lost);
+  logic [31:0] status, irq_status;
+  mm_read(`SEC_REG_STATUS, status);
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  locked = status[`SEC_STAT_LOCK];
+  lost = irq_status[`SEC_IRQ_LOCK_LOST];
+endtask
+
+task automatic lock_lost_clear();
+  mm_write(`SEC_REG_IRQ_STATUS, 32'd1 << `SEC_IRQ_LOCK_LOST);
+endtask
+
+// Polls lock for the given beats. Lock must be read within lock_limit beats
+// and never drop after that. Returns the beats to the first locked read, or -1.
+task automatic lock_hold(int beats, int lock_limit, string what, output int lock_beats);
+  longint unsigned start = u_sample_source.beats;
+  bit locked, lost, reported = 1'b0;
+  lock_beats = -1;
+  while (u_sample_source.beats < start + beats) begin
+    int elapsed;
+    wait_beats(LOCK_POLL);
+    lock_read(locked, lost);
+    elapsed = int'(u_sample_source.beats - start);
+    if (locked && lock_beats < 0) lock_beats = elapsed;
+    if (reported) continue;
+    if (lost) begin
+      fail($sformatf("%s: IRQ_STATUS.LOCK_LOST set %0d beats in", what, elapsed));
+      reported = 1'b1;
+    end else if (!locked && (lock_beats >= 0 || elapsed > lock_limit)) begin
+      fail($sformatf("%s: STATUS.LOCK low %0d beats in%s", what, elapsed,
+                     lock_beats >= 0 ? $sformatf(", after lock at %0d", lock_beats) : ""));
+      reported = 1'b1;
+    end
+  end
+  $display("%s: lock read %0d beats in", what, lock_beats);
+endtask
+
+// Lock regained after a disturbance, within limit beats; returns the beats taken
+task automatic lock_wait(int limit, string what, output int lock_beats);
+  longint unsigned start = u_sample_source.beats;
+  bit locked, lost, dropped = 1'b0;
+  lock_beats = -1;
+  while (u_sample_source.beats < start + limit) begin
+    wait_beats(LOCK_POLL / 4);
+    lock_read(locked, lost);
+    if (!locked) dropped = 1'b1;
+    if (locked && dropped) begin
+      lock_beats = int'(u_sample_source.beats - start);
+      break;
+    end
+  end
+  if (!dropped) begin
+    lock_beats = 0;
+    $display("%s: lock held", what);
+  end else if (lock_beats < 0) fail($sformatf("%s: no lock within %0d beats", what, limit));
+  else $display("%s: lock regained %0d beats after the step", what, lock_beats);
+endtask
+
+task automatic decisions_clean(int beats, string what);
+  int symbol_errors;
+  report_recent_errors(beats, what, symbol_errors);
+  if (symbol_errors != 0) fail($sformatf("%s: %0d symbol errors", what, symbol_errors));
+endtask
+
+// The slave's loop from a converged set in TRACK. The frequency offset and
+// the detector pairs start together, because the phase is held before that.
+task automatic track_from_set(int ppm);
+  step_write(CLASS_ECHO, ROW_TRACK, 14);
+  step_write(CLASS_NEXT, ROW_TRACK, 14);
+  training_to_track("mid", 400, 1'b0);
+  set_swap_in();
+  u_interp.offset_ppm = ppm;
+  phase_watch_start();
+endtask
+
+task automatic test_track_ppm(string name, int ppm, int track_beats);
+  int lock_beats;
+  test_begin({name, ".trace"});
+  max_cycles = 2 * (STARTUP_BEATS + track_beats);
+  track_from_set(ppm);
+  lock_hold(track_beats, TRACK_SETTLE, $sformatf("%0d ppm", ppm), lock_beats);
+  phase_report($sformatf("%0d ppm", ppm));
+  if (phase_high - phase_low > 16)
+    fail($sformatf("sampling position moved over %0d codes", phase_high - phase_low));
+  decisions_clean(track_beats - TRACK_SETTLE, "TRACK after lock");
+  adapt_finish("live window after tracking");
+  test_end(name);
+endtask
+
+// Steps of the sampling phase once locked. The first precursor hold pins the
+// equalizer, so the loop must bring the sampling position back to where it was.
+localparam int STEP_SPAN = 4096;
+
+task automatic phase_step_check(int codes, string what);
+  real settled;
+  int lock_beats;
+  phase_watch_start();
+  wait_beats(STEP_SPAN / 4);
+  settled = phase_mean();
+  lock_lost_clear();
+  u_interp.phase_step(codes);
+  phase_watch_start();
+  lock_wait(STEP_SPAN, what, lock_beats);
+  phase_report($sformatf("%s, until lock", what));
+  lock_lost_clear();
+  phase_watch_start();
+  lock_hold(STEP_SPAN, 0, what, lock_beats);
+  phase_report($sformatf("%s, after lock", what));
+  if (phase_mean() > settled + 2.0 || phase_mean() < settled - 2.0)
+    fail($sformatf("%s: sampling position %0.2f codes after lock, %0.2f before the step", what,
+                   phase_mean(), settled));
+  decisions_clean(STEP_SPAN / 2, {what, ", after lock"});
+endtask
+
+task automatic test_track_phase_step(string name);
+  int steps[4] = '{8, -8, 20, -20};
+  int lock_beats;
+  test_begin({name, ".trace"});
+  max_cycles = 2 * STARTUP_BEATS + 12 * STEP_SPAN * $size(steps);
+  track_from_set(0);
+  lock_hold(TRACK_SETTLE, TRACK_SETTLE, "before the steps", lock_beats);
+  foreach (steps[i]) phase_step_check(steps[i], $sformatf("step of %0d codes", steps[i]));
+  adapt_finish("live window after the steps");
+  test_end(name);
+endtask
+
+// The slave's own start-up with the detector on every pair, and a step of the
+// sampling phase in the first cycle of EQUALIZE, just after the cancellers
+// converged. The set is swapped in once in TRACK so the decisions can be
+// judged, and its phase is where the loop must end.
+task automatic test_track_step_after_cancel(string name, int codes);
+  int lock_beats;
+  test_begin({name, ".trace"});
+  max_cycles = 4 * STARTUP_BEATS;
+  step_write(CLASS_ECHO, ROW_TRACK, 14);
+  step_write(CLASS_NEXT, ROW_TRACK, 14);
+  training_line("mid", 400);
+  training_short(PHASE_BEATS);
+  step_write(CLASS_FFE, ROW_TRACK, 24);
+  ctrl_write(ctrl_training(400, 1'b0, 1'b1));
+  ffe_hold_from_set();
+  stream_start();
+  training_start();
+  wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
+  u_interp.phase_step(codes);
+  phase_watch_start();
+  wait_state(`SEC_ST_TRACK, PHASE_BEATS + 16);
+  phase_report("EQUALIZE after the step");
+  swap_request(`SEC_SWAP_RX);
+  swap_wait_done();
+  phase_watch_start();
+  lock_hold(STEP_SPAN, TRACK_SETTLE, "TRACK", lock_beats);
+  phase_report("TRACK");
+  if (phase_mean() > 3.0 || phase_mean() < -3.0)
+    fail($sformatf("sampling position %0.2f codes in TRACK, the set was made at 0", phase_mean()));
+  decisions_clean(STEP_SPAN - TRACK_SETTLE, "TRACK after lock");
+  adapt_finish("live window after tracking");
+  test_end(name);
+endtask
+
+// Long TRACK run with raised noise and a frequency offset that changes
+// partway. The live FFE is read at intervals: its largest tap must stay at
+// FFE_PRE and the first precursor at FFE_HOLD.VALUE.
+task automatic ffe_peak_check(string what);
+  logic [31:0] values[int];
+  logic [31:0] hold;
+  mm_read(`SEC_REG_FFE_HOLD, hold);
+  ffe_read(values);
+  for (int p = 0; p < PAIRS; p++) begin
+    int peak = 0;
+    for (int k = 1; k < FFE_TAPS; k++) begin
+      int magnitude = $signed(values[`SEC_FFE_TAPS*p+k]);
+      int largest = $signed(values[`SEC_FFE_TAPS*p+peak]);
+      if ((magnitude < 0 ? -magnitude : magnitude) > (largest < 0 ? -largest : largest)) peak = k;
+    end
+    if (peak != FFE_PRE)
+      fail($sformatf("%s: FFE peak of pair %0d on tap %0d, expected %0d", what, p, peak, FFE_PRE));
+    if (values[`SEC_FFE_TAPS*p+FFE_PRE-1] !== coef_extend(hold))
+      fail($sformatf("%s: first precursor of pair %0d reads %h, FFE_HOLD.VALUE %h", what, p,
+                     values[`SEC_FFE_TAPS*p+FFE_PRE-1], hold[`SEC_COEF_W-1:0]));
+  end
+endtask
+
+task automatic test_track_drift_long(string name, int intervals, int interval_beats);
+  int lock_beats;
+  int ppm[2] = '{100, -50};
+  test_begin({name, ".trace"});
+  max_cycles = 2 * (STARTUP_BEATS + intervals * interval_beats);
+  track_from_set(ppm[0]);
+  u_adc.noise = 3;
+  for (int interval = 0; interval < intervals; interval++) begin
+    string what = $sformatf("interval %0d at %0d ppm", interval, u_interp.offset_ppm);
+    lock_hold(interval_beats, interval == 0 ? TRACK_SETTLE : 0, what, lock_beats);
+    phase_report(what);
+    ffe_peak_check(what);
+    decisions_clean(interval_beats / 2, what);
+    if (interval == intervals / 2 - 1) u_interp.offset_ppm = ppm[1];
+  end
+  if (phase_high - phase_low > 16)
+    fail($sformatf("sampling position moved over %0d codes", phase_high - phase_low));
+  adapt_finish("live window after the long run");
+  test_end(name);
+endtask
+
+task automatic run_track_test(string name, output bit found);
+  found = 1'b1;
+  case (1'b1)
+    name == "top_track_ppm": test_track_ppm(name, 100, 16384);
+    name == "top_track_phase_step": test_track_phase_step(name);
+    name == "top_track_step_after_cancel": test_track_step_after_cancel(name, 12);
+    name == "top_track_drift_long": test_track_drift_long(name, 8, 8192);
+    default: found = 1'b0;
+  endcase
+endtask
