@@ -116,3 +116,18 @@ synth-top:
 # Mutants
 mutants:
 	@BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# Formal proofs, every task of every dv/formal/*.sby; an unfinished proof fails
+SBY ?= sby
+FORMAL_JOBS := $(foreach file,$(wildcard dv/formal/*.sby),\
+    $(foreach task,$(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' $(file)),$(basename $(notdir $(file))):$(task)))
+
+.PHONY: formal
+formal:
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	    name=$${job%%:*}; task=$${job##*:}; \
+	    (cd dv/formal && $(SBY) -f -d $(abspath $(BUILD))/formal/$${name}_$${task} $$name.sby $$task \
+	        >/dev/null) && echo "PASS formal $$name $$task" || { echo "FAIL formal $$name $$task"; status=1; }; \
+	done; \
+	exit $$status
