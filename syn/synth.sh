@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # ASAP7 synthesis and slow-corner timing of one module: synth.sh UNIT [PARAMS]
+# SEC_RUN names the run folder when one module is synthesized in several ways.
 set -euo pipefail
 
 unit=${1:?usage: synth.sh UNIT [PARAMS]}
 params=${2:-}
 root=$(pwd)
 build=${BUILD:-build}
-work=$root/$build/synth/$unit
+work=$root/$build/synth/${SEC_RUN:-$unit}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
     echo "synth: FLOW_HOME does not point at OpenROAD-flow-scripts" >&2
