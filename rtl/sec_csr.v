@@ -272,7 +272,7 @@ module sec_csr #(
       .cfg_step         (cfg_step)
   );
 
-  assign irq = irq_level && !reset;
+  assign irq = irq_level;
 
   // Adaptation stays stopped from reset_req until reset
   reg drain_reg;

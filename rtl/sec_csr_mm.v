@@ -102,7 +102,7 @@ module sec_csr_mm #(
   reg room_ok;
 
   wire command = s_mm_read | s_mm_write;
-  wire take = command && !reset && (!waitrequest_reg || used_reg < ALLOWANCE_LEFT);
+  wire take = command && (!waitrequest_reg || used_reg < ALLOWANCE_LEFT);
   wire take_write = take && s_mm_write;
   wire take_read = take && s_mm_read && !s_mm_write && !burst_open_reg;
 
@@ -146,7 +146,7 @@ module sec_csr_mm #(
 
   always @(posedge clk) begin
     if (reset) begin
-      waitrequest_reg <= 1'b0;
+      waitrequest_reg <= 1'b1;
       used_reg <= 2'd0;
       burst_open_reg <= 1'b0;
       burst_left_reg <= {COUNT_W{1'b0}};
@@ -335,9 +335,12 @@ module sec_csr_mm #(
       .answer_data    (s_mm_readdata)
   );
 
-  // Nothing leaves and nothing is taken while reset is high
-  assign s_mm_waitrequest = waitrequest_reg || reset;
-  assign s_mm_readdatavalid = answer_read && !reset;
-  assign s_mm_writeresponsevalid = answer_write && !reset;
+  // Outputs
+  // Every handshake output comes straight from a register, so the port
+  // shows reset from the cycle after it is sampled. A command presented in
+  // the first cycle after reset is still taken under the allowance.
+  assign s_mm_waitrequest = waitrequest_reg;
+  assign s_mm_readdatavalid = answer_read;
+  assign s_mm_writeresponsevalid = answer_write;
 
 endmodule

@@ -181,8 +181,7 @@ module sec_diag_source #(
   assign rd_en = issue && !issue_header;
   assign rd_word = issue_word;
 
-  // A beat loaded before reset is withheld while reset is high.
-  assign m_diag_valid = out_valid_reg && !reset;
+  assign m_diag_valid = out_valid_reg;
   assign m_diag_data = out_data_reg;
   assign m_diag_startofpacket = out_sop_reg;
   assign m_diag_endofpacket = out_eop_reg;

@@ -44,8 +44,8 @@ module sec_ingress (
   localparam signed [TRIM_W-1:0] TRIM_MAX = {1'b0, {(TRIM_W - 1) {1'b1}}};
   localparam signed [TRIM_W-1:0] TRIM_MIN = {1'b1, {(TRIM_W - 1) {1'b0}}};
 
-  wire sample_beat = s_sample_valid & ~reset;
-  wire txsym_beat = s_txsym_valid & ~reset;
+  wire sample_beat = s_sample_valid;
+  wire txsym_beat = s_txsym_valid;
 
   // Cadence check
   reg  sample_last_reg;

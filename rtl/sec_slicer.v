@@ -90,7 +90,7 @@ module sec_slicer #(
   endfunction
 
   // Beats
-  wire ffe_beat = ffe_valid & ~reset;
+  wire ffe_beat = ffe_valid;
   reg  s1_valid_reg;
   reg  s2_valid_reg;
   reg  dec_valid_reg;
@@ -409,9 +409,9 @@ module sec_slicer #(
     else ovf_slicer <= ovf_next;
   end
 
-  assign dec_valid        = dec_valid_reg & ~reset;
+  assign dec_valid        = dec_valid_reg;
   assign dec_level        = lane_level;
-  assign m_decision_valid = out_valid_reg & ~reset;
+  assign m_decision_valid = out_valid_reg;
   assign slc_error        = lane_error;
 
 endmodule

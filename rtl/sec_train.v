@@ -73,7 +73,7 @@ module sec_train #(
   localparam [STATE_W-1:0] ST_EQUALIZE = `SEC_ST_EQUALIZE;
   localparam [STATE_W-1:0] ST_TRACK = `SEC_ST_TRACK;
 
-  wire beat = s_sample_valid & ~reset;
+  wire beat = s_sample_valid;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;

@@ -100,7 +100,7 @@ module sec_txhist #(
   localparam HIST_W = DEPTH * SYM_W;
   localparam PADDED_W = ROWS * GROUPS * SYM_W;
 
-  wire beat = s_txsym_valid & ~reset;
+  wire beat = s_txsym_valid;
 
   // Level from index
   reg [PAIRS*LEVEL_W-1:0] level_in;
@@ -180,7 +180,7 @@ module sec_txhist #(
 
       assign shift_valid   = thp_valid;
       assign shift_symbol  = thp_value;
-      assign m_txdac_valid = thp_valid & ~reset;
+      assign m_txdac_valid = thp_valid;
       assign m_txdac_data  = thp_value;
     end else begin : plain_tx
       wire [PAIRS*TXDAC_W-1:0] head_word;
@@ -228,8 +228,7 @@ module sec_txhist #(
         dac_out_reg <= dac_out_next;
       end
 
-      // Valid is masked by reset so that no beat shows in the first reset cycle.
-      assign m_txdac_valid = dac_out_valid_reg & ~reset;
+      assign m_txdac_valid = dac_out_valid_reg;
       assign m_txdac_data  = dac_out_reg;
       assign coef_rd_data  = {`SEC_COEF_W{1'b0}};
       assign ovf_thp       = 1'b0;

@@ -46,6 +46,7 @@ module sec_avmm_monitor #(
   int burst_left = 0;
   int beats_seen = 0;
   bit last_was_beat = 1'b0;
+  bit reset_before = 1'b0;
   longint unsigned cycle = 0;
 
   function automatic void fail(string message);
@@ -62,10 +63,13 @@ module sec_avmm_monitor #(
     bit read_finished;
     int count;
     cycle <= cycle + 1;
+    reset_before <= reset;
+    // The slave's outputs are registered and show reset from the cycle
+    // after it is sampled, so the first reset cycle is not checked.
     if (reset) begin
-      if (waitrequest !== 1'b1) fail("waitrequest low in reset");
-      if (readdatavalid !== 1'b0) fail("readdatavalid in reset");
-      if (writeresponsevalid !== 1'b0) fail("writeresponsevalid in reset");
+      if (reset_before && waitrequest !== 1'b1) fail("waitrequest low in reset");
+      if (reset_before && readdatavalid !== 1'b0) fail("readdatavalid in reset");
+      if (reset_before && writeresponsevalid !== 1'b0) fail("writeresponsevalid in reset");
       expected.delete();
       pending = 0;
       used = 0;

@@ -23,6 +23,8 @@ CONFIG_LATE = 4
 # cycles after the earliest cycle.
 REGISTER_SLACK = 2
 
+# Output valids are registered, so a beat due in the first cycle of a reset
+# still leaves and the outputs are idle from the cycle after it.
 NEVER = float("inf")
 
 
@@ -43,20 +45,20 @@ class SegmentTiming:
         return int(self.beats[index]) if 0 <= index < len(self.beats) else NEVER
 
     def decision_cycles(self, pre, end):
-        """Cycles of decisions 0, 1, ... that leave before reset and the end."""
+        """Cycles of decisions 0, 1, ... that leave by the first reset cycle and the end."""
         cycles = self.beats[pre:] + LAT_CYCLES
-        keep = (cycles < self.stop) & (cycles <= end)
+        keep = (cycles <= self.stop) & (cycles <= end)
         count = int(np.argmin(keep)) if not keep.all() else len(cycles)
         return cycles[:count]
 
     def lead_cycles(self, pre, end):
         """Cycles of the beats that follow sample beats 0 to pre - 1 and carry no decision."""
         cycles = self.beats[:pre] + LAT_CYCLES
-        return cycles[(cycles < self.stop) & (cycles <= end)]
+        return cycles[(cycles <= self.stop) & (cycles <= end)]
 
     def txdac_cycles(self, end):
         cycles = self.tx_beats + TXDAC_LAT
-        keep = (cycles < self.stop) & (cycles <= end)
+        keep = (cycles <= self.stop) & (cycles <= end)
         count = int(np.argmin(keep)) if not keep.all() else len(cycles)
         return cycles[:count]
 

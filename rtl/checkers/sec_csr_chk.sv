@@ -56,10 +56,12 @@ module sec_csr_chk (
   localparam logic [4:0] RESULTS = 5'd16;
 
   // Reset
+  // The outputs are registered, so they go idle in the cycle after reset is
+  // sampled and stay idle through the first cycle after it falls.
   a_wait_in_reset :
-  assert property (@(posedge clk) reset |-> s_mm_waitrequest);
+  assert property (@(posedge clk) reset |=> s_mm_waitrequest);
   a_quiet_in_reset :
-  assert property (@(posedge clk) reset |-> !s_mm_readdatavalid && !s_mm_writeresponsevalid && !irq);
+  assert property (@(posedge clk) reset |=> !s_mm_readdatavalid && !s_mm_writeresponsevalid && !irq);
 
   // Answers
   a_one_answer :

@@ -30,7 +30,7 @@ module sec_diag_chk (
   // beats for two cycles after ready falls. A beat in cycle c therefore needs
   // ready high in c - 1 or c - 2, and a source never drives valid outside.
   a_no_valid_in_reset :
-  assert property (@(posedge clk) reset |-> !m_diag_valid);
+  assert property (@(posedge clk) reset |=> !m_diag_valid);
   a_ready_window :
   assert property (@(posedge clk) disable iff (reset) m_diag_valid |-> $past(
       m_diag_ready, 1

@@ -65,6 +65,9 @@ module sec_slicer_chk #(
   a_no_stray_output :
   assert property (@(posedge clk) disable iff (reset) m_decision_valid |-> $past(dec_valid));
 
+  a_idle_after_reset :
+  assert property (@(posedge clk) reset |=> !dec_valid && !m_decision_valid);
+
   // Every decision is odd, and an unfolded one is a + 32k with |k| <= 2
   localparam int UNFOLD_MAX = 15 + 32 * `SEC_FOLD_COUNT_MAX;
 

@@ -55,24 +55,29 @@ module sec_top_chk (
   end
 
   // Reset
+  // Every valid, irq and waitrequest comes from a register, so the ports go
+  // idle in the cycle after reset is sampled high and stay idle through the
+  // first cycle after it falls. In the first reset cycle they still show
+  // what was registered before it.
   a_no_source_valid_in_reset :
-  assert property (@(posedge clk) reset |-> !m_txdac_valid && !m_decision_valid && !m_diag_valid);
+  assert property (@(posedge clk) reset |=> !m_txdac_valid && !m_decision_valid && !m_diag_valid);
 
   a_no_response_in_reset :
-  assert property (@(posedge clk) reset |-> !s_mm_readdatavalid && !s_mm_writeresponsevalid);
+  assert property (@(posedge clk) reset |=> !s_mm_readdatavalid && !s_mm_writeresponsevalid);
 
   a_waitrequest_in_reset :
-  assert property (@(posedge clk) reset |-> s_mm_waitrequest);
+  assert property (@(posedge clk) reset |=> s_mm_waitrequest);
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) reset |-> !irq);
+  assert property (@(posedge clk) reset |=> !irq);
 
   // Streaming cadence
+  // A beat due in the first reset cycle still leaves.
   a_decision_cadence :
-  assert property (@(posedge clk) !reset |-> m_decision_valid == decision_pipe[LAT]);
+  assert property (@(posedge clk) !reset |=> m_decision_valid == decision_pipe[LAT]);
 
   a_txdac_cadence :
-  assert property (@(posedge clk) !reset |-> m_txdac_valid == txdac_pipe[TXDAC_LAT]);
+  assert property (@(posedge clk) !reset |=> m_txdac_valid == txdac_pipe[TXDAC_LAT]);
 
   // Diagnostics handshake, readyLatency 1 and readyAllowance 2. Ready
   // seen during reset does not count.

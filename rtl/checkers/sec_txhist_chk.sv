@@ -32,7 +32,7 @@ module sec_txhist_chk #(
   end
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) reset |-> !m_txdac_valid);
+  assert property (@(posedge clk) reset |=> !m_txdac_valid);
 
   a_txdac_latency :
   assert property (@(posedge clk) disable iff (reset)

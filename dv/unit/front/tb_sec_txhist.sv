@@ -159,7 +159,8 @@ module tb_sec_txhist #(
     cycle_lag[cycle] = int'(rgr_lag);
 
     if (reset) begin
-      if (cycle > 0 && m_txdac_valid) fail("m_txdac_valid during reset");
+      // Valid is registered and shows reset from the cycle after it is sampled
+      if (cycle > 0 && cycle_reset[cycle-1] && m_txdac_valid) fail("m_txdac_valid during reset");
       beat_count = 0;
       dac_count  = 0;
     end else begin

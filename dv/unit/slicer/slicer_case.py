@@ -430,10 +430,11 @@ class Case:
                 d = expect[self.beat(n) + DEC_OFFSET]
                 o = expect[self.beat(n) + OUT_OFFSET]
 
-                # A reset kills every beat still in the pipeline
-                if not (self.beat(n) <= high and self.beat(n) + DEC_OFFSET >= low):
+                # A reset kills every beat still in the pipeline. Valid is
+                # registered, so a beat due in the first reset cycle still shows.
+                if not (self.beat(n) <= high and self.beat(n) + DEC_OFFSET > low):
                     d["dec_valid"] = 1
-                if not (self.beat(n) <= high and self.beat(n) + OUT_OFFSET >= low):
+                if not (self.beat(n) <= high and self.beat(n) + OUT_OFFSET > low):
                     o["out_valid"] = 1
                 if known:
                     d["check"] |= CHECK_LEVEL
