@@ -267,5 +267,6 @@
 `define SEC_TIMING_WINDOW_W  16
 `define SEC_TIMING_LOCK_LEAK 10
 `define SEC_TIMING_LOCK_WAIT 4096
+`define SEC_TIMING_GATE      512
 
 `endif

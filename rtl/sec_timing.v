@@ -2,7 +2,9 @@
 // value's distance from its level with the neighbouring decisions, and a
 // proportional and integral filter turns the sum over the selected pairs into
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
-// phase_code. A leaky average of the detector inside LOCK_CFG.WINDOW gives lock.
+// phase_code. In EQUALIZE a beat is taken only while the eye is open, with
+// every selected pair within two levels of its decisions, and a leaky average
+// of the detector inside LOCK_CFG.WINDOW gives lock.
 
 `include "sec_defs.vh"
 
@@ -51,6 +53,7 @@ module sec_timing #(
   localparam COUNT_W = 13;
   localparam [COUNT_W-1:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
   localparam signed [DIFF_W-1:0] LEVEL_BIAS = 15 * 256;
+  localparam signed [DIFF_W-1:0] GATE = `SEC_TIMING_GATE;
 
   localparam [`SEC_STATE_W-1:0] ST_EQUALIZE = `SEC_ST_EQUALIZE;
   localparam [`SEC_STATE_W-1:0] ST_TRACK = `SEC_ST_TRACK;
@@ -87,6 +90,7 @@ module sec_timing #(
   reg [ PAIRS*DEC_W-1:0] level_cur_reg;
   reg [ PAIRS*DEC_W-1:0] level_prev_reg;
   reg [PAIRS*TERM_W-1:0] term_reg;
+  reg [       PAIRS-1:0] open_reg;
 
   genvar p;
   generate
@@ -109,14 +113,19 @@ module sec_timing #(
       // Pair term
       wire signed [DIFF_W-1:0] diff_cur = diff_cur_reg[p*DIFF_W+:DIFF_W];
       wire signed [DIFF_W-1:0] diff_prev = diff_prev_reg[p*DIFF_W+:DIFF_W];
-      wire signed [ DEC_W-1:0] level_cur = level_cur_reg[p*DEC_W+:DEC_W];
-      wire signed [ DEC_W-1:0] level_prev = level_prev_reg[p*DEC_W+:DEC_W];
+      wire signed [DEC_W-1:0] level_cur = level_cur_reg[p*DEC_W+:DEC_W];
+      wire signed [DEC_W-1:0] level_prev = level_prev_reg[p*DEC_W+:DEC_W];
       wire signed [PROD_W-1:0] lead_product = diff_cur * level_prev;
       wire signed [PROD_W-1:0] lag_product = diff_prev * level_cur;
       wire signed [TERM_W-1:0] term = lead_product - lag_product;
 
+      // Eye check on both beats of the term
+      wire cur_open = (diff_cur > -GATE) && (diff_cur < GATE);
+      wire prev_open = (diff_prev > -GATE) && (diff_prev < GATE);
+
       always @(posedge clk) begin
         term_reg[p*TERM_W+:TERM_W] <= cfg_timing_pairs[p] ? term : {TERM_W{1'b0}};
+        open_reg[p] <= !cfg_timing_pairs[p] || (cur_open && prev_open);
       end
     end
   endgenerate
@@ -124,6 +133,7 @@ module sec_timing #(
   // Detector sum, which fits Z_W bits for any input
   reg signed [Z_W-1:0] sum_all;
   reg        [Z_W-1:0] detector_reg;
+  reg                  detector_open_reg;
   integer              pair;
 
   always @* begin
@@ -134,7 +144,8 @@ module sec_timing #(
   end
 
   always @(posedge clk) begin
-    detector_reg <= sum_all;
+    detector_reg      <= sum_all;
+    detector_open_reg <= &open_reg;
   end
 
   // Proportional term
@@ -142,10 +153,12 @@ module sec_timing #(
 
   reg  [ACC_W-1:0] prop_reg;
   reg  [  Z_W-1:0] loop_input_reg;
+  reg              loop_open_reg;
 
   always @(posedge clk) begin
     prop_reg       <= scale_round(detector_wide, cfg_kp_shift);
     loop_input_reg <= detector_reg;
+    loop_open_reg  <= detector_open_reg;
   end
 
   // Beat valids along the pipeline
@@ -178,7 +191,8 @@ module sec_timing #(
   reg ovf_reg;
   reg ovf_next;
 
-  wire take = loop_valid_reg && run;
+  // Only EQUALIZE checks the eye
+  wire take = loop_valid_reg && run && (loop_open_reg || train_state == ST_TRACK);
 
   wire [  INT_W:0] integrator_sum = {integrator_reg[INT_W-1], integrator_reg} +
       {{(INT_W + 1 - Z_W) {loop_input_reg[Z_W-1]}}, loop_input_reg};

@@ -11,6 +11,7 @@ INT_MIN = -(1 << (sec("TIMING_INT_W") - 1))
 LOCK_LEAK = sec("TIMING_LOCK_LEAK")
 LOCK_WAIT = sec("TIMING_LOCK_WAIT")
 SOFT_ONE = 1 << sec("SOFT_FRAC")
+GATE = sec("TIMING_GATE")
 
 
 def scaled(value, shift):
@@ -21,8 +22,10 @@ def scaled(value, shift):
     return ((value + (1 << (down - 1))) >> down) % ACC_MOD
 
 
-def detector(pairs, softs, levels, weights, previous_softs, previous_levels, previous_weights):
+def detector(pairs, softs, levels, weights, previous_softs, previous_levels, previous_weights, gate=False):
     """z(n) of one decision beat against the one before it, over the pairs in the mask.
+    With gate (the state EQUALIZE in the update cycle) it is None if the eye is
+    closed on a pair in the mask, and the loop does not take the beat.
 
     levels are the decisions on m_decision and weights the decisions w on
     dec_level, which differ only in the THP build."""
@@ -31,6 +34,8 @@ def detector(pairs, softs, levels, weights, previous_softs, previous_levels, pre
         if pairs >> p & 1:
             difference = softs[p] - SOFT_ONE * levels[p]
             before = previous_softs[p] - SOFT_ONE * previous_levels[p]
+            if gate and (abs(difference) >= GATE or abs(before) >= GATE):
+                return None
             total += difference * previous_weights[p] - before * weights[p]
     return total
 

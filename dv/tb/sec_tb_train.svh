@@ -246,9 +246,9 @@ endtask
 
 // TIMING_CFG at its reset gains with the given pairs feeding the detector.
 // With no pair the detector output is 0 and a slave holds its phase. We
-// start slaves that way because the unity FFE of early EQUALIZE saturates the
-// soft values, and the detector then moves the phase by tens of codes a
-// decision and never settles.
+// start slaves that way because EQUALIZE from the unity FFE does not bring
+// the slicer error inside the detector's gate with the reset step table, so
+// the loop cannot acquire during start-up.
 task automatic timing_pairs(logic [3:0] pairs);
   mm_write(`SEC_REG_TIMING_CFG, 32'h0010_0800 | 32'(pairs));
 endtask
@@ -472,6 +472,8 @@ task automatic train_startup(int rate, bit master, int track_beats);
   wait_beats(track_beats);
   report_recent_errors(track_beats / 2, $sformatf("%s TRACK", master ? "master" : "slave"),
                        symbol_errors);
+  $display("phase_code %0d, far-end sampling phase %0d with %0d symbols slipped", phase_code,
+           far_phase, far_slip);
 
   // Phase order and lengths
   order = master ? '{`SEC_ST_IDLE, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET,

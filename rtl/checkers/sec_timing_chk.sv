@@ -57,6 +57,10 @@ module sec_timing_chk (
   a_count_limit :
   assert property (@(posedge clk) disable iff (reset) count <= LOCK_WAIT);
 
+  // A beat with a closed eye is not taken, so it is not counted either
+  a_count_on_take :
+  assert property (@(posedge clk) disable iff (reset) run && !take |=> $stable(count));
+
   a_lock_in_loop :
   assert property (@(posedge clk) disable iff (reset) !run |=> !timing_lock);
 

@@ -5,8 +5,8 @@ specification section Timing recovery."""
 import math
 import sys
 
-from timing_ref import (ACC_MOD, FRAC_W, LAT, PAIRS, TRACK, U_DELAY, Inputs, TimingRef,
-                        scale_round)
+from timing_ref import (ACC_MOD, EQUALIZE, FRAC_W, GATE, LAT, PAIRS, TRACK, U_DELAY, Inputs,
+                        TimingRef, scale_round)
 
 failures = []
 
@@ -30,7 +30,8 @@ first = [(5, -128 - 256 * 5, -5)] * PAIRS
 second = [(9, 832, 3)] * PAIRS
 ref._beat_terms(Inputs(decision=pack(first)[0]), pack(first)[1])
 terms = ref._beat_terms(Inputs(decision=pack(second)[0]), pack(second)[1])
-check("pair term of the example", terms[0], 64)
+check("pair term of the example", terms[0], (64, True))
+check("gate of two levels", GATE, 512)
 
 # Rounding of the gain shifts, half up
 check("shift 9 is exact", scale_round(64, 9), 64)
@@ -68,19 +69,27 @@ check("code step every 78 symbols at 100 ppm", round(1 / 0.0128), 78)
 
 # The step of decision n shows on phase_code from U + 1 = T0(n + 8) + 17. The
 # beat in cycle 10 is the first after reset, so the loop starts after its U.
-ref = TimingRef()
-codes = []
-beats = {10: [(8, 256 + 64 * 256, 1)] * PAIRS, 11: [(8, 256, -1)] * PAIRS}
-for cycle in range(40):
-    level = pack(beats.get(cycle + 1, beats[10]))[1]
-    word = pack(beats[cycle])[0] if cycle in beats else 0
-    out = ref.step(Inputs(reset=int(cycle == 0), state=TRACK if cycle > 14 else 0, kp=2,
-                          ki=31, slc_valid=int(cycle in beats), decision=word, level=level))
-    codes.append(out.phase_code)
-moved = [c for c in range(1, 40) if codes[c] != codes[c - 1]]
+def first_steps(second_soft, state=TRACK):
+    ref = TimingRef()
+    codes = []
+    beats = {10: [(8, 256 + 384, 1)] * PAIRS, 11: [(8, second_soft, -1)] * PAIRS}
+    for cycle in range(40):
+        level = pack(beats.get(cycle + 1, beats[10]))[1]
+        word = pack(beats[cycle])[0] if cycle in beats else 0
+        out = ref.step(Inputs(reset=int(cycle == 0), state=state if cycle > 14 else 0, kp=0,
+                              ki=31, slc_valid=int(cycle in beats), decision=word, level=level))
+        codes.append(out.phase_code)
+    return codes, [c for c in range(1, 40) if codes[c] != codes[c - 1]]
+
+
+codes, moved = first_steps(256)
 check("decision cycle to update cycle U", LAT + U_DELAY, 16)
 check("first phase step (beat in cycle 11, U in 15)", moved, [16])
-check("phase of z = 4 * 64 * 256 at KP_SHIFT 2", codes[16], ((4 * 64 * 256) << 7) >> FRAC_W)
+check("phase of z = 4 * 384 at KP_SHIFT 0", codes[16], (4 * 384 << 9) >> FRAC_W)
+check("the same in EQUALIZE", first_steps(256, EQUALIZE)[1], [16])
+# d of exactly two levels on the second beat closes the eye, which only EQUALIZE checks
+check("a closed eye is not taken in EQUALIZE", first_steps(256 + GATE, EQUALIZE)[1], [])
+check("nor checked in TRACK", first_steps(256 + GATE)[1], [16])
 
 # Master mode loads the code one cycle later
 ref = TimingRef()

@@ -151,8 +151,9 @@ module tb_timing;
   task automatic closed_loop();
     int rate, ppm, offset, cycles, loop_start, eq_beats, step_cycle, step, noise_milli;
     int beat, code_before, unwrapped, wrapped, index, first, m, pair, symbol;
-    int out_count, level_count, eq_end;
-    real drift, when, y, noise, error_codes;
+    int out_count, level_count, eq_end, start_gain_milli, isi_milli, settle_beats, cursor;
+    real drift, when, y, noise, error_codes, unsettled;
+    int previous_symbol[PAIRS];
     int soft_q[$], index_q[$], error_q[$];
     bit sample_valid[$];
     bit pam2;
@@ -169,6 +170,9 @@ module tb_timing;
     step_cycle = 0;
     step = 0;
     noise_milli = 150;
+    start_gain_milli = 1000;
+    isi_milli = 0;
+    settle_beats = 300;
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("ppm=%d", ppm));
     void'($value$plusargs("offset=%d", offset));
@@ -178,10 +182,14 @@ module tb_timing;
     void'($value$plusargs("step_cycle=%d", step_cycle));
     void'($value$plusargs("step=%d", step));
     void'($value$plusargs("noise_milli=%d", noise_milli));
+    void'($value$plusargs("start_gain_milli=%d", start_gain_milli));
+    void'($value$plusargs("isi_milli=%d", isi_milli));
+    void'($value$plusargs("settle_beats=%d", settle_beats));
     $fdisplay(
         trace_fd,
-        "# closed rate=%0d ppm=%0d offset=%0d loop_start=%0d eq_beats=%0d step_cycle=%0d step=%0d noise_milli=%0d",
-        rate, ppm, offset, loop_start, eq_beats, step_cycle, step, noise_milli);
+        "# closed rate=%0d ppm=%0d offset=%0d loop_start=%0d eq_beats=%0d step_cycle=%0d step=%0d noise_milli=%0d start_gain_milli=%0d isi_milli=%0d settle_beats=%0d",
+        rate, ppm, offset, loop_start, eq_beats, step_cycle, step, noise_milli, start_gain_milli,
+        isi_milli, settle_beats);
 
     for (pair = 0; pair < PAIRS; pair++) begin
       far_level[pair] = new[cycles + 2 * BASE];
@@ -196,6 +204,7 @@ module tb_timing;
     level_count = 0;
     eq_end = 0;
     looping = 1'b0;
+    foreach (previous_symbol[pair]) previous_symbol[pair] = 0;
     for (int k = 0; k < LAT; k++) sample_valid.push_back(1'b0);
 
     for (int t = 0; t < cycles; t++) begin
@@ -242,6 +251,19 @@ module tb_timing;
           end
           noise = gauss() * noise_milli / 1000.0;
           y += noise;
+
+          // Equalizer start: the gain begins start_gain_milli / 1000 too high
+          // and an uncancelled postcursor of isi_milli / 1000 remains, both
+          // fading over settle_beats from the start of the loop
+          if (looping && (start_gain_milli != 1000 || isi_milli != 0)) begin
+            unsettled = $exp(-real'(beat - (eq_end - eq_beats)) / real'(settle_beats));
+            y = (y + isi_milli / 1000.0 * unsettled * previous_symbol[pair]) *
+                (1.0 + (start_gain_milli / 1000.0 - 1.0) * unsettled);
+          end
+          cursor = first + SPAN;
+          previous_symbol[pair] = far_level[pair][cursor+BASE];
+          if (!looping || cursor < eq_end)
+            previous_symbol[pair] = previous_symbol[pair] >= 0 ? 9 : -9;
           soft_q.push_back(
               (y * 256.0 >= 32767.0) ? 32767 : (y * 256.0 <= -32768.0) ? -32768 : int'($floor(
               y * 256.0 + 0.5)));

@@ -61,7 +61,7 @@ module tb_timing_x;
   // Beats follow the rate; decisions stay unknown for the first eight beats
   // and between beats, and dec_level is known only in the cycle before a beat.
   task automatic drive(input integer t);
-    integer p;
+    integer p, index;
     reg beat_now, beat_next;
     begin
       beat_now = (RATE == 0) || (t % 2 == 0);
@@ -69,8 +69,12 @@ module tb_timing_x;
       slc_valid = beat_now;
       slc_decision = {PAIRS * DEC_W{1'bx}};
       dec_level = {PAIRS * LEVEL_W{1'bx}};
+      // Soft values within a level of their decision, so the eye is open
       if (beat_now && beats >= 8)
-        for (p = 0; p < PAIRS; p = p + 1) slc_decision[p*DEC_W+:DEC_W] = {$random} % (1 << DEC_W);
+        for (p = 0; p < PAIRS; p = p + 1) begin
+          index = {$random} % 16;
+          slc_decision[p*DEC_W+:DEC_W] = {index[3:0], 16'((2 * index - 15) * 256 + ($random % 256))};
+        end
       if (beat_next && beats >= 7)
         for (p = 0; p < PAIRS; p = p + 1) dec_level[p*LEVEL_W+:LEVEL_W] = 2 * ({$random} % 16) - 15;
       if (beat_now) beats = beats + 1;

@@ -9,7 +9,7 @@ TIMING_RAND   := +verilator+rand+reset+2
 TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 modes_200 \
                  integral_400 integral_200
 TIMING_THP    := unit_400 unit_200 sat_400
-TIMING_CLOSED := drift_400 drift_200 step_400 step_200
+TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200
 
 TESTS += timing_lint timing_ref $(addprefix timing_,$(TIMING_CASES)) \
          $(addprefix timing_thp_,$(TIMING_THP)) $(addprefix timing_,$(TIMING_CLOSED)) \
@@ -52,7 +52,7 @@ test-timing_$(1): $(TIMING_DIR)/$(2)/Vtb_timing $(TIMING_PY)
 	  +case=$(TIMING_DIR)/$(1).txt +trace=$(TIMING_DIR)/$(1).trace
 	cd dv/unit/timing && $(PYTHON) timing_check.py $(abspath $(TIMING_DIR))/$(1).trace $(6)
 endef
-$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1))
+$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000))
 $(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1))
 $(eval $(call TIMING_TEST,lock_400,dfe,lock_400,73,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,lock_200,dfe,lock_200,74,0,--min lock_rise=6 --min lost=4))
@@ -63,7 +63,7 @@ $(eval $(call TIMING_TEST,modes_200,dfe,modes_200,78,0,--min taken=5000 --min ma
 $(eval $(call TIMING_TEST,integral_400,dfe,integral_400,86,0,--min taken=30000 --min wrap=10))
 $(eval $(call TIMING_TEST,integral_200,dfe,integral_200,87,0,--min taken=15000 --min wrap=10))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
-$(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100))
+$(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))
 
 # Closed loop through the testbench's sampler: 100 ppm tracked, and a phase step
@@ -79,6 +79,11 @@ $(eval $(call TIMING_CLOSED_TEST,drift_400,82,+rate=0 +ppm=100 +offset=40 +cycle
 $(eval $(call TIMING_CLOSED_TEST,drift_200,83,+rate=1 +ppm=100 +offset=-50 +noise_milli=300 +cycles=120000))
 $(eval $(call TIMING_CLOSED_TEST,step_400,84,+rate=0 +ppm=-100 +offset=10 +step_cycle=30000 +step=24 +cycles=50000))
 $(eval $(call TIMING_CLOSED_TEST,step_200,85,+rate=1 +ppm=100 +offset=90 +step_cycle=60000 +step=-30 +cycles=100000))
+
+# Acquisition while the equalizer settles: the gain starts half again too high
+# and a postcursor three times the cursor fades over about 1,000 symbols
+$(eval $(call TIMING_CLOSED_TEST,acquire_400,88,+rate=0 +ppm=100 +offset=-30 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +cycles=60000))
+$(eval $(call TIMING_CLOSED_TEST,acquire_200,89,+rate=1 +ppm=-100 +offset=35 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +noise_milli=300 +cycles=120000))
 
 # From an unknown power-up state, in Icarus because Verilator has no unknown values
 IVERILOG ?= iverilog

@@ -17,6 +17,7 @@ INT_W = sec("TIMING_INT_W")
 GAIN = sec("TIMING_GAIN_SHIFT")
 LEAK = sec("TIMING_LOCK_LEAK")
 WAIT = sec("TIMING_LOCK_WAIT")
+GATE = sec("TIMING_GATE")
 UPDATE = sec("TIMING_UPDATE")
 PAIRS_READ = sec("TIMING_PAIRS_READ")
 LAT = sec("LAT_CYCLES")
@@ -95,7 +96,7 @@ class TimingRef:
         self.cycle = 0
         self.clear_all()
         self.phase = 0
-        self.stats = {"taken": 0, "lock_rise": 0, "lost": 0, "ovf": 0, "wrap": 0,
+        self.stats = {"taken": 0, "closed": 0, "lock_rise": 0, "lost": 0, "ovf": 0, "wrap": 0,
                       "master_load": 0, "undefined": 0}
 
     def clear_all(self):
@@ -112,6 +113,7 @@ class TimingRef:
 
     # Detector
     def _beat_terms(self, inputs, level):
+        """Per pair (term, eye open on both beats), or None for the first beat."""
         terms = []
         current = []
         for p in range(PAIRS):
@@ -124,7 +126,7 @@ class TimingRef:
             current.append((d, w))
             if self.history is not None:
                 d_before, w_before = self.history[p]
-                terms.append(d * w_before - d_before * w)
+                terms.append((d * w_before - d_before * w, abs(d) < GATE and abs(d_before) < GATE))
         self.history = current
         return terms if len(terms) == PAIRS else None
 
@@ -146,18 +148,22 @@ class TimingRef:
         for beat in self.beats:
             age = self.cycle - beat["cycle"]
             if age == PAIRS_DELAY and beat["terms"] is not None:
-                beat["z"] = sum(t for p, t in enumerate(beat["terms"]) if (inputs.pairs >> p) & 1)
+                chosen = [term for p, term in enumerate(beat["terms"]) if (inputs.pairs >> p) & 1]
+                beat["z"] = sum(t for t, _ in chosen)
+                beat["open"] = all(is_open for _, is_open in chosen)
                 assert -(1 << (self.z_w - 1)) <= beat["z"] < (1 << (self.z_w - 1))
             if age == KP_DELAY:
                 beat["prop"] = None if beat["z"] is None else scale_round(beat["z"], inputs.kp)
         if inputs.slc_valid:
             terms = self._beat_terms(inputs, level_now if level_now is not None else 0)
-            self.beats.append({"cycle": self.cycle, "terms": terms, "z": None, "prop": None})
+            self.beats.append({"cycle": self.cycle, "terms": terms, "z": None, "open": True, "prop": None})
         arriving = [b for b in self.beats if self.cycle - b["cycle"] == U_DELAY]
         self.beats = [b for b in self.beats if self.cycle - b["cycle"] < U_DELAY]
 
         run = not inputs.master and inputs.state in (EQUALIZE, TRACK)
-        take = run and bool(arriving)
+        gated = inputs.state == EQUALIZE and bool(arriving) and not arriving[0]["open"]
+        take = run and bool(arriving) and not gated
+        self.stats["closed"] += int(run and gated)
 
         # Lock, judged on the registers of this cycle
         high = 2 * inputs.window if self.lock else inputs.window
