@@ -26,10 +26,59 @@ The block has one clock, ``clk``, at 400 MHz, and one reset sink with
 It clears every control register, the transmit history, the decision
 histories and the precoder history. Coefficient storage (both banks, live
 guard bits included) is data and keeps its contents across ``reset``. While
-``reset`` is high no sink takes a beat, no source drives valid, ``irq`` is
-low and ``s_mm_waitrequest`` is high. In the first cycle after ``reset``
-falls the management slave takes a command like any other, and the sample and
-symbol sinks take a beat like any other.
+``reset`` is high no sink takes a beat. In the first cycle after ``reset``
+falls the sample and symbol sinks take a beat like any other, and the
+management slave takes a command under the allowance.
+
+Every valid, ``irq`` and ``s_mm_waitrequest`` is driven straight from a
+register, and ``reset`` reaches no output through logic. The ports therefore
+go idle one cycle after ``reset`` is first sampled high. In the table, r is
+the first cycle with ``reset`` high and f the first cycle with ``reset`` low
+again (f = r + 1 for a one-cycle reset). In cycle r the ports still show what
+was registered before it, so a decision or line-driver beat due in r leaves
+as usual. A response or diagnostics beat presented in r is dropped with the
+rest of the interface state, because both ends are reset at the same edge.
+
+.. list-table:: Output state around ``reset``
+   :header-rows: 1
+
+   * - Port
+     - Idle value
+     - Idle in cycles
+     - First cycle it may be active
+   * - ``m_decision_valid``
+     - 0
+     - r + 1 to f
+     - f + 12, for a sample beat in f
+   * - ``m_txdac_valid``
+     - 0
+     - r + 1 to f
+     - f + 3, for a symbol beat in f
+   * - ``m_diag_valid``
+     - 0
+     - r + 1 to f
+     - after a ``CAPTURE`` taken in f or later takes effect
+   * - ``s_mm_waitrequest``
+     - 1
+     - r + 1 to f
+     - f + 1 (low)
+   * - ``s_mm_readdatavalid``
+     - 0
+     - r + 1 to f
+     - the answer to a read taken in f or later
+   * - ``s_mm_writeresponsevalid``
+     - 0
+     - r + 1 to f
+     - the answer to a write taken in f or later
+   * - ``irq``
+     - 0
+     - r + 1 to f
+     - f + 4, for an ``IRQ_ENABLE`` write taken in f
+
+A master that sends a command in cycle f sees ``waitrequest`` high and has
+the command taken under the allowance, as it would after any rise of
+``waitrequest``. ``irq`` cannot rise before f + 4 because ``IRQ_ENABLE``
+resets to 0 and a write takes effect three cycles after it is taken.
 
 The line rate is the ``CTRL.RATE`` field. At 400 MBd a symbol arrives on every
 cycle, at 200 MBd on every other cycle. The sample port's valid marks the
@@ -545,7 +594,8 @@ it alternates like the input. The beat that follows sample beat j carries
 decision j - 8, so the first eight beats after ``reset`` carry no decision
 and their values are undefined. Beat 0 is the first cycle with
 ``s_sample_valid`` high after ``reset`` falls, and no ``m_decision`` or
-``m_txdac`` beat for a beat taken before ``reset`` rose leaves after it.
+``m_txdac`` beat for a beat taken before ``reset`` rose leaves after cycle r
+of the reset table above.
 
 Decisions whose index is below ``SEC_FLUSH`` (``SEC_ECHO_TAPS`` + 192, 512
 at full size) after ``reset`` are computed from unreset chain registers and
@@ -634,8 +684,9 @@ Two linked ports each need a turn with a silent partner. The master
 (``CTRL.MASTER`` set) runs INIT, CANCEL, QUIET, EQUALIZE and TRACK, the slave
 INIT, QUIET, CANCEL, EQUALIZE and TRACK, so both turns fit before EQUALIZE
 and the partner follows the same timeline. In slave mode the timing loop
-acquires in EQUALIZE and tracks in TRACK as `Timing recovery`_ gives, and in
-master mode ``phase_code`` carries ``PHASE_CFG.MASTER_CODE``.
+acquires in EQUALIZE, as soon as the equalizers have opened the eye, and
+tracks in TRACK as `Timing recovery`_ gives. In master mode ``phase_code``
+carries ``PHASE_CFG.MASTER_CODE``.
 
 Phases and gears
 ~~~~~~~~~~~~~~~~
@@ -1046,6 +1097,25 @@ A sample taken late makes z negative on average, and the loop then lowers the
 code. With a raised-cosine pulse of 25 % roll-off and random PAM16 on all four
 pairs, z averages about -1,280 per code of late sampling near the optimum.
 
+In EQUALIZE the loop takes decision n only if its eye is open, which means
+that ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512,
+two levels) for every pair set in ``TIMING_CFG.PAIRS``, as read for decision
+n. The state is the one of the update cycle U (see below). A decision with a
+closed eye moves nothing and is not counted. With no pair set every eye is
+open and z is 0. The example above is open, and a d(n) of 512 on any selected
+pair would close it. TRACK takes every decision.
+
+We need the gate because the FFE enters EQUALIZE at unity on its main tap,
+where the soft values are many levels too large or saturated, and the
+equalizers take thousands of symbols to reduce the error below a few levels.
+Until then z carries a large bias that does not depend on the phase. Taken,
+it loads the integrator with a frequency of several codes per symbol, the
+FFE follows the moving phase, and the loop never acquires. With the gate the
+slave holds its phase until the eye opens and then acquires from there. In
+TRACK the PAM16 slicer keeps ``|d|`` within one level except on the outer
+levels, so a gate there would only drop outer decisions, and decisions on a
+poor line are about as often early as late and carry no bias.
+
 The first beat after ``reset`` has no previous beat, so its z is undefined.
 The loop never takes it, because INIT comes first.
 
@@ -1055,7 +1125,8 @@ Loop filter and phase accumulator
 The loop keeps the phase accumulator P (24 bits, unsigned), the integrator I
 (32 bits, signed) and the integral term T (24 bits). Decision n reaches the
 filter in cycle ``U = T0(n + 8) + SEC_TIMING_UPDATE`` (16). If run(U) holds,
-the loop takes the decision, and at the end of U::
+the loop takes the decision, unless the state is EQUALIZE and its eye is
+closed (see `Phase detector`_), and at the end of U::
 
     prop = round(z(n) * 2^(9 - KP_SHIFT)) mod 2^24
     P   <- (P + prop + T) mod 2^24
@@ -1118,8 +1189,10 @@ With A = S >>> 10, the average in the units of z, and W the
 one-cycle event, and ``IRQ_STATUS.LOCK_LOST`` reads 1 from the cycle after
 it. The wait keeps the empty average of a new acquisition from claiming lock,
 and the doubled window on the way out keeps detector noise from toggling the
-bit. At the reset window of 256 (one level squared) and the slope above, lock
-is taken with an average phase error below 0.2 code and kept below 0.4 code.
+bit. Because C counts only decisions with an open eye in EQUALIZE, a slave
+whose equalizers have not opened the eye does not claim lock there. At the reset window of
+256 (one level squared) and the slope above, lock is taken with an average
+phase error below 0.2 code and kept below 0.4 code.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1168,7 +1241,9 @@ words had when the burst was taken, so a write taken later never shows in
 it. Beat addresses of a burst wrap from ``0x3FFF`` to ``0x0000``, and a
 ``burstcount`` of 0 is taken as 1.
 
-``waitrequest`` is high while ``reset`` is high. The slave raises it while it
+``waitrequest`` is high from the cycle after ``reset`` is first sampled
+through the first cycle after it falls, as the reset table gives. The slave
+raises it while it
 can still take two more commands and takes every command presented within
 the allowance (section Transfers Using the waitrequestAllowance Property). It
 keeps the number of pending reads, a burst counting as one until its last

@@ -442,8 +442,8 @@ class SegmentEngine:
             if now is None or before is None:
                 self.timing_known = False
             else:
-                z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2])
-        lost, _ = self.timing.end_of_cycle(
+                z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2], self.seq.state == EQUALIZE)
+        lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5))
         self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
@@ -452,6 +452,8 @@ class SegmentEngine:
             self.timing_known = True
         if lost and self.timing_known:
             self.events.setdefault(cycle + 2, []).append(sec("IRQ_LOCK_LOST"))
+        if saturated and self.timing_known:
+            self.events.setdefault(cycle + 2, []).append(sec("IRQ_OVF_TIMING"))
         code = self.timing.code if self.timing_known else None
         if code != self.phases[-1][1]:
             self.phases.append((cycle + 1, code))
@@ -518,7 +520,8 @@ class SegmentEngine:
             run.precoder_swap(number, cycle, tx_start)
             ends.append(tx_done)
         end = max(ends) if ends else NEVER
-        self.swap = dict(write=cycle, switch=switch, end=end, new=new, shadow_known={
+        self.swap = dict(write=cycle, switch=switch, end=end, new=new, precoder=bool(swap_class & sec("SWAP_TX")),
+                         shadow_known={
             n: self.regs.shadow.known[n].copy() for n in new})
         run.swaps.append(dict(segment=number, write=cycle, swap_class=swap_class, i0=i0, start=start, switch=switch,
                               end=end))
@@ -570,6 +573,20 @@ class SegmentEngine:
             capture.last_decide = self.cycle_of(last) + CANCEL_DECIDE
         self.captures.append(capture)
 
+    def _sample_precoder(self, values, base, offset, where):
+        """A precoder word: the banks exchange when the swap is taken, so while a swap
+        of the precoder class is pending either window may read either value."""
+        name, row, tap = where
+        regs = self.regs
+        live = regs.live.read(offset) if regs.live.known[name][row, tap] else None
+        shadow = regs.shadow.read(offset) if regs.shadow.known[name][row, tap] else None
+        if self.swap is not None and self.swap.get("precoder"):
+            choices = (live, shadow)
+        else:
+            choices = (live,) if base == sec("LIVE_BASE") else (shadow,)
+        for value in choices:
+            values.add(None if value is None else value & 0xFFFFFFFF)
+
     def _sample(self, watch, cycle):
         """Model values of one watched read word as it stands in this cycle."""
         values = self.samples.setdefault(watch["id"], set())
@@ -579,6 +596,9 @@ class SegmentEngine:
         offset = address & 0xFFF
         if base in (sec("LIVE_BASE"), sec("SHADOW_BASE")):
             where = decode(self.build, offset)
+            if where is not None and where[0] == "thp":
+                self._sample_precoder(values, base, offset, where)
+                return
             if where is None or where[0] not in RECEIVE_NAMES:
                 values.add(None)
                 return

@@ -86,7 +86,8 @@ def datapath_config(regs):
 STATUS_MASK = ((1 << sec("STATE_W")) - 1) << sec("STAT_STATE_LSB") | 1 << sec("STAT_SWAP_PENDING") \
     | 1 << sec("STAT_INIT_BUSY") | 1 << sec("STAT_CAPTURE_BUSY") | 1 << sec("STAT_LOCK") | 1 << sec("STAT_FROZEN")
 IRQ_FIXED = 1 << sec("IRQ_SWAP_DONE") | 1 << sec("IRQ_TRAIN_FAIL") | 1 << sec("IRQ_DIVERGE") \
-    | 1 << sec("IRQ_TRAIN_DONE") | 1 << sec("IRQ_CAPTURE_DONE") | 1 << sec("IRQ_LOCK_LOST")
+    | 1 << sec("IRQ_TRAIN_DONE") | 1 << sec("IRQ_CAPTURE_DONE") | 1 << sec("IRQ_LOCK_LOST") \
+    | 1 << sec("IRQ_OVF_TIMING")
 
 
 def compared_mask(address):
@@ -208,7 +209,7 @@ class Run:
             # irq is registered, so it follows the visible status by one cycle
             timeline[cycle + 1] = (int(bool(status & enable)), slack)
         for reset in self.schedule.resets:
-            timeline[reset] = (0, 0)
+            timeline[reset + 1] = (0, 0)
         changes = []
         level_now = 0
         for cycle in sorted(timeline):
@@ -524,7 +525,10 @@ def compare_irq(run, trace):
         return "irq not compared (an enabled cause has open timing)"
     seen = []
     level_now = 0
+    first_reset = min(trace.resets, default=None)
     for cycle, value in sorted(trace.irq):
+        if cycle == first_reset:
+            continue
         if value not in (0, 1):
             return f"irq: level {value} in cycle {cycle}"
         if value != level_now:
@@ -690,7 +694,11 @@ def check(trace, build, flush_from=None, out=sys.stdout, watch=None):
     run = Run(trace, build, flush_from, watch)
     run.replay()
     decisions, txdac = run.expected()
-    problems = compare("decision", decisions, trace.decisions) + compare("txdac", txdac, trace.txdac)
+    # The first reset cycle still shows what the output registers held before the trace
+    first_reset = min(trace.resets, default=None)
+    seen_decisions = {c: w for c, w in trace.decisions.items() if c != first_reset}
+    seen_txdac = {c: w for c, w in trace.txdac.items() if c != first_reset}
+    problems = compare("decision", decisions, seen_decisions) + compare("txdac", txdac, seen_txdac)
     problems += run.problems
     irq_note = compare_irq(run, trace)
     if irq_note.startswith("irq:"):

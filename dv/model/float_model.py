@@ -246,4 +246,5 @@ class FloatAdapt:
                     nxt[:, :, taps] += sign[:, None, None] * others.transpose(1, 2, 0) * 2.0 ** -shift
         self.coefficients = FloatSet(echo=echo, next=nxt.reshape(PATHS, -1), fext=fext.reshape(PATHS, -1),
                                      ffe=ffe, dfe=dfe)
+        self.levels = hat[pad:pad + count - pre]
         return error[pad:pad + count - pre], residual[pad:pad + count]

@@ -18,7 +18,7 @@ from .params import AGGRESSORS, PAIRS, ROOT, Build, sec
 from .regs import OKAY, SLVERR, RegisterFile
 from .sec_model import Datapath, Segment, random_coefficients, level
 from .trace import Trace, TraceError, format_trace, parse
-from . import selftest_adapt
+from . import selftest_adapt, selftest_startup
 
 CASES = ROOT / "dv" / "tests" / "cases"
 
@@ -307,9 +307,10 @@ def tiny_reset_trace(build, seed=1):
     trace, known_from = tiny_trace(build, seed)
     rng = np.random.default_rng(seed + 100)
     cut = trace.last_beat + 4
-    trace.decisions = {c: w for c, w in trace.decisions.items() if c < cut}
-    trace.txdac = {c: w for c, w in trace.txdac.items() if c < cut}
-    trace.irq = [(c, v) for c, v in trace.irq if c < cut] + [(cut, 0)]
+    # outputs are registered, so the first reset cycle still shows its beats
+    trace.decisions = {c: w for c, w in trace.decisions.items() if c <= cut}
+    trace.txdac = {c: w for c, w in trace.txdac.items() if c <= cut}
+    trace.irq = [(c, v) for c, v in trace.irq if c <= cut] + [(cut + 1, 0)]
     trace.resets += list(range(cut, cut + 3))
     first = cut + 6
     count = 60
@@ -416,6 +417,7 @@ def test_checker(out):
     after = sorted(c for c in trace.decisions if c > trace.resets[-1])
     for name, mutate in {
         "beat in flight kept": lambda t: t.decisions.__setitem__(t.resets[-3] + 1, 0),
+        "beat of the first reset cycle dropped": lambda t: t.decisions.pop(t.resets[-3]),
         "second stretch decision": lambda t: t.decisions.__setitem__(after[30], t.decisions[after[30]] ^ 0x100),
         "irq still high in reset": lambda t: t.irq.pop(),
     }.items():
@@ -655,7 +657,7 @@ def test_speed(out):
 TESTS = {"speed": test_speed, "units": test_units, "float": test_float, "checker": test_checker, "regs": test_regs,
          "mmse": test_mmse, "cases": test_cases, "train": selftest_adapt.test_train,
          "adapt": selftest_adapt.test_adapt, "filtered": selftest_adapt.test_filtered,
-         "twin": selftest_adapt.test_twin}
+         "twin": selftest_adapt.test_twin, "startup": selftest_startup.test_startup}
 
 
 def main(argv=None):
@@ -669,7 +671,7 @@ def main(argv=None):
             test_cases(sys.stdout, args.out)
         else:
             TESTS[args.name](sys.stdout)
-    except (Failure, selftest_adapt.Failure) as failure:
+    except (Failure, selftest_adapt.Failure, selftest_startup.Failure) as failure:
         print(f"FAIL {args.name}: {failure}")
         return 1
     print(f"PASS {args.name}")
