@@ -7,7 +7,7 @@ module sec_cable_model #(
 ) (
     input  logic                                      clk,
     input  logic                                      step,
-    input  logic signed [           `SEC_LEVEL_W-1:0] far_levels [`SEC_PAIRS],
+    input  logic signed [           `SEC_TXDAC_W-1:0] far_words  [`SEC_PAIRS],
     input  logic        [           `SEC_PHASE_W-1:0] phase,
     input  int                                        slip,
     input  logic                                      tx_valid,
@@ -167,12 +167,12 @@ module sec_cable_model #(
       $fatal(1, "cable model: sampling phase slipped %0d symbols past the far end", slip);
     for (int k = 0; k < il_taps; k++) begin
       if (use_far)
-        total += longint'(il[il_index(p, phase, k)]) * far_history[slot(p, beats, k-slip)] * 32;
+        total += longint'(il[il_index(p, phase, k)]) * far_history[slot(p, beats, k-slip)];
       if (use_fext)
         for (int q = 0; q < PAIRS; q++)
         if (q != p) begin
           longint coupling = longint'(fext[fext_index(q, p, phase, k)]);
-          total += coupling * far_history[slot(q, beats, k-slip)] * 32;
+          total += coupling * far_history[slot(q, beats, k-slip)];
         end
     end
     if (use_echo)
@@ -194,7 +194,7 @@ module sec_cable_model #(
 
     if (step) begin
       for (int p = 0; p < PAIRS; p++) begin
-        far_history[slot(p, beats, 0)] = int'(far_levels[p]);
+        far_history[slot(p, beats, 0)] = int'(far_words[p]);
         line_history[slot(p, beats, 0)] = tx_valid ?
             int'($signed(tx_data[`SEC_TXDAC_W*p+:`SEC_TXDAC_W])) : line_word[p];
         line_word[p] <= 0;

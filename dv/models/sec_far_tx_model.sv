@@ -1,11 +1,12 @@
-// Far-end transmitter: PAM16, PAM2 (levels +9 and -9) or silence
+// Far-end transmitter: PAM16, PAM2 (levels +9 and -9) or silence, PAM16 optionally precoded
 module sec_far_tx_model #(
     parameter int SEED = 23
 ) (
     input  logic                           clk,
     input  logic                           step,
     input  logic        [`SEC_STATE_W-1:0] train_state,
-    output logic signed [`SEC_LEVEL_W-1:0] levels     [`SEC_PAIRS]
+    output logic signed [`SEC_LEVEL_W-1:0] levels     [`SEC_PAIRS],
+    output logic signed [`SEC_TXDAC_W-1:0] words      [`SEC_PAIRS]
 );
 
   typedef enum int {
@@ -23,6 +24,14 @@ module sec_far_tx_model #(
   longint unsigned beats = 0;
   far_mode_t mode_now;
 
+  // Partner precoder, in the formats of our own: Q4.14 taps on Q5.5 values.
+  // It precodes PAM16 only, and a silent beat puts 0 into its history.
+  localparam int TAPS = `SEC_THP_TAPS;
+  bit precode = 1'b0;
+  int precoder_taps[`SEC_PAIRS][TAPS];
+  int history[`SEC_PAIRS][TAPS];
+  int fold_count[`SEC_PAIRS];
+
   function automatic int unsigned next_state(int unsigned value);
     value ^= value << 13;
     value ^= value >> 17;
@@ -32,6 +41,33 @@ module sec_far_tx_model #(
 
   task automatic reseed(int unsigned seed);
     state = (seed == 0) ? 32'h1 : seed;
+  endtask
+
+  // Lines of <pair> <tap 1 to 24> <Q4.14 code>, decimal
+  task automatic load_precoder(string path);
+    int fd, pair, tap, value, line_number;
+    string line;
+    foreach (precoder_taps[p, k]) precoder_taps[p][k] = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "far-end model: cannot open %s", path);
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(
+              line, "%d %d %d", pair, tap, value
+          ) != 3 || pair < 0 || pair >= `SEC_PAIRS || tap < 1 || tap > TAPS)
+        $fatal(1, "far-end model: %s line %0d not understood", path, line_number);
+      precoder_taps[pair][tap-1] = value;
+    end
+    $fclose(fd);
+    clear_precoder();
+  endtask
+
+  task automatic clear_precoder();
+    foreach (history[p, k]) history[p][k] = 0;
   endtask
 
   // The partner is silent in our CANCEL turn and transmits in our QUIET turn
@@ -54,10 +90,31 @@ module sec_far_tx_model #(
     end
   end
 
+  // v = mod32(a - sum P v), and the modulo count k with u = a + 32 k
+  always_comb begin
+    for (int p = 0; p < `SEC_PAIRS; p++) begin
+      longint total, exact;
+      total = longint'(levels[p]) <<< (`SEC_FB_COEF_FRAC + `SEC_THP_FRAC);
+      for (int k = 0; k < TAPS; k++) total -= longint'(precoder_taps[p][k]) * history[p][k];
+      exact = total >>> `SEC_FB_COEF_FRAC;
+      if (precode && mode_now == FAR_PAM16) begin
+        words[p] = `SEC_TXDAC_W'(exact);
+        fold_count[p] = int'((longint'(words[p]) - exact) >>> `SEC_TXDAC_W);
+      end else begin
+        words[p] = `SEC_TXDAC_W'(longint'(levels[p]) <<< `SEC_THP_FRAC);
+        fold_count[p] = 0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (step) begin
       state <= next_state(state);
       beats <= beats + 1;
+      for (int p = 0; p < `SEC_PAIRS; p++) begin
+        for (int k = TAPS - 1; k > 0; k--) history[p][k] <= history[p][k-1];
+        history[p][0] <= int'(words[p]);
+      end
     end
   end
 

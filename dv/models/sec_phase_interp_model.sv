@@ -17,9 +17,21 @@ module sec_phase_interp_model (
   // Drift in 1/2^16 of a phase step, so 100 ppm moves 128 * 100e-6 phases a symbol
   longint drift = 0;
 
+  // Steps of the sampling phase, taken at the next clock edge. The simulator
+  // does not wake the comb block below on a write to phase_offset from another
+  // module, so steps and offsets go through the clocked path.
+  int step_request = 0;
+
   task automatic phase_step(int codes);
-    phase_offset += codes;
+    step_request += codes;
   endtask
+
+  always @(posedge clk) begin
+    if (step_request != 0) begin
+      phase_offset <= phase_offset + step_request;
+      step_request = 0;
+    end
+  end
 
   // The code is followed unwrapped, so a step from 0 to 127 samples one code
   // earlier and slips a whole symbol, which the cable model takes as slip.

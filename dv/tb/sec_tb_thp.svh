@@ -4,14 +4,19 @@
 logic [`SEC_PAIRS*`SEC_FOLD_COUNT_W-1:0] far_folds[$];
 
 always @(posedge clk) begin
+  logic [`SEC_PAIRS*`SEC_FOLD_COUNT_W-1:0] counts;
+  for (int p = 0; p < PAIRS; p++)
+  counts[`SEC_FOLD_COUNT_W*p+:`SEC_FOLD_COUNT_W] = `SEC_FOLD_COUNT_W'(u_far.fold_count[p]);
   if (reset) far_folds.delete();
-  else if (beat_next)
-    far_folds.push_back({
-      `SEC_FOLD_COUNT_W'(u_far.fold_count[3]),
-      `SEC_FOLD_COUNT_W'(u_far.fold_count[2]),
-      `SEC_FOLD_COUNT_W'(u_far.fold_count[1]),
-      `SEC_FOLD_COUNT_W'(u_far.fold_count[0])
-    });
+  else if (beat_next) far_folds.push_back(counts);
+end
+
+// s_txsym beats since reset, for the m_txdac words of the random start
+logic [TXSYM_W-1:0] txsym_sent[$];
+
+always @(posedge clk) begin
+  if (reset) txsym_sent.delete();
+  else if (s_txsym_valid) txsym_sent.push_back(s_txsym_data);
 end
 
 // PCS levels of +15 and -15 only, at random, while peak_levels is set
@@ -22,8 +27,8 @@ always @(posedge clk) begin
   if (peak_levels && beat_next) begin
     logic [TXSYM_W-1:0] word;
     for (int p = 0; p < PAIRS; p++) begin
-      bit high = (peak_sign > 0) || (peak_sign == 0 && $urandom_range(1));
-      word[`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W] = high ? 4'd15 : 4'd0;
+      if (peak_sign == 0) word[`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W] = $urandom_range(1) ? 4'd15 : 4'd0;
+      else word[`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W] = (peak_sign > 0) ? 4'd15 : 4'd0;
     end
     u_pcs.hold_symbols <= word;
   end
@@ -33,6 +38,7 @@ end
 task automatic thp_line_setup(string cable, int rate);
   set_rate(rate);
   line_load(cable, rate);
+  u_cable.truncate(ECHO_TAPS, NEXT_TAPS);
   u_far.mode = u_far.FAR_PAM16;
   u_far.load_precoder($sformatf("%s/partner_thp_%s_%0d.txt", cases_dir, cable, rate));
   u_far.precode = 1'b1;
@@ -56,7 +62,7 @@ function automatic bit is_precoder_word(logic [`SEC_MM_ADDR_W-1:0] address);
       offset < `SEC_OFS_THP + PAIRS * `SEC_THP_TAPS;
 endfunction
 
-// Writes every precoder word of the set; tap selects the value for pair p, tap k
+// Precoder taps at the ends of the Q4.14 range
 typedef enum int {
   TAPS_LOW,
   TAPS_HIGH,
@@ -81,7 +87,8 @@ task automatic precoder_set_extreme(taps_kind_t kind);
       );
 endtask
 
-// Small changes on the precoder words alone
+// Changes of up to 2,000 codes on the precoder words alone, so a beat
+// precoded with the wrong set differs in every pair
 task automatic precoder_set_perturb(int unsigned seed);
   int unsigned state = seed;
   foreach (coef_set[i]) begin
@@ -89,7 +96,7 @@ task automatic precoder_set_perturb(int unsigned seed);
     state ^= state << 13;
     state ^= state >> 17;
     state ^= state << 5;
-    coef_set[i].data = coef_extend(coef_set[i].data + 32'(int'(state % 101) - 50));
+    coef_set[i].data = coef_extend(coef_set[i].data + 32'(int'(state % 4001) - 2000));
   end
 endtask
 
@@ -156,7 +163,7 @@ task automatic test_thp_wrap(string name);
   int signs[3] = '{0, 1, -1};
   test_begin({name, ".trace"});
   peak_levels = 1'b1;
-  u_pcs.hold = 1'b1;
+  u_pcs.hold  = 1'b1;
   thp_line_setup("mid", 400);
   thp_first_swap();
   wait_beats(FLUSH);
@@ -180,14 +187,21 @@ endtask
 // reset, so the precoder takes its first beats with power-up taps. INIT
 // clears them, and from there every m_txdac word is compared.
 task automatic test_thp_random_init(string name);
+  int level_beats, power_up_words = 0;
   trace_open({name, ".trace"});
   set_rate(400);
   line_load("mid", 400);
+  u_cable.truncate(ECHO_TAPS, NEXT_TAPS);
   u_far.mode = u_far.FAR_PAM16;
   u_far.load_precoder($sformatf("%s/partner_thp_mid_400.txt", cases_dir));
   u_far.precode = 1'b1;
   stream_start();
   wait_cycles(16);
+
+  // The output registers show their power-up contents in the first cycle of
+  // reset, so the sinks start afresh before reset falls.
+  u_decision_sink.clear();
+  u_txdac_sink.clear();
   reset <= 1'b0;
   #0.1;
   wait_cycles(24);
@@ -197,19 +211,40 @@ task automatic test_thp_random_init(string name);
   for (int p = 0; p < PAIRS; p++)
     coef_set.push_front('{`SEC_REG_DELAY0 + p, (echo_round_trip(400) - `SEC_ALIGN_OFFSET) << 8});
   coef_set_load();
+  level_beats = txsym_sent.size();
   swap_request(`SEC_SWAP_BOTH);
   swap_wait_done();
   coef_set_verify(`SEC_LIVE_BASE, "live window after the swap");
   wait_beats(FLUSH + 2000);
+
+  // The first beat comes in the first cycle after reset and INIT starts in
+  // the next, so its clear at the end of I + 4 reaches beat 4 with a zero tap
+  // 1 and every later beat with zero taps. Up to the swap request those send
+  // the level itself.
+  for (int m = 0; m < level_beats && m < u_txdac_sink.beat_data.size(); m++) begin
+    int differing = 0;
+    for (int p = 0; p < PAIRS; p++) begin
+      int index = int'(txsym_sent[m][`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W]);
+      int word = int'($signed(u_txdac_sink.beat_data[m][`SEC_TXDAC_W*p+:`SEC_TXDAC_W]));
+      if (word != (2 * index - 15) * 32) differing++;
+    end
+    if (m < 5) power_up_words += differing;
+    else if (differing != 0)
+      fail($sformatf(
+           "m_txdac beat %0d after the INIT clear differs from the level on %0d pairs", m, differing
+           ));
+  end
+  $display("m_txdac words sent with power-up taps: %0d of the first 20", power_up_words);
+
   check_counts();
   overflow_check("after the run");
-  report_folds();
   test_end(name);
 endtask
 
 // From IDLE to TRACK with the partner precoding, the THP set swapped in,
 // then precoder-only swaps while every receive class tracks.
 task automatic test_thp_swap_precoder(string name);
+  int symbol_errors;
   logic [31:0] status;
   mm_word_t previous[$];
   test_begin({name, ".trace"});
@@ -230,6 +265,9 @@ task automatic test_thp_swap_precoder(string name);
 
   for (int round = 0; round < 3; round++) begin
     wait_beats(FLUSH + 200);
+    report_recent_errors(FLUSH, $sformatf("before precoder swap %0d", round), symbol_errors);
+    if (round > 0 && symbol_errors * 100 > FLUSH * PAIRS)
+      fail($sformatf("more than 1 %% symbol errors after precoder swap %0d", round - 1));
     previous = coef_set;
     precoder_set_perturb(71 + round);
     precoder_set_load();
@@ -237,8 +275,8 @@ task automatic test_thp_swap_precoder(string name);
     mm_read(`SEC_REG_STATUS, status);
     if (status[`SEC_STAT_FROZEN]) fail($sformatf("adaptation still frozen after swap %0d", round));
     if (status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W] !== `SEC_ST_TRACK)
-      fail($sformatf("TRAIN_STATE %0d after swap %0d", status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W],
-                     round));
+      fail($sformatf(
+           "TRAIN_STATE %0d after swap %0d", status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W], round));
     precoder_set_verify(`SEC_LIVE_BASE, "live precoder after the swap");
     begin
       mm_word_t current[$] = coef_set;
@@ -247,17 +285,19 @@ task automatic test_thp_swap_precoder(string name);
       coef_set = current;
     end
   end
-  wait_beats(500);
+  wait_beats(FLUSH + 200);
+  report_recent_errors(FLUSH, "after the last precoder swap", symbol_errors);
+  if (symbol_errors * 100 > FLUSH * PAIRS)
+    fail("more than 1 % symbol errors after the last precoder swap");
   check_counts();
   overflow_check("after the swaps");
-  report_folds();
   test_end(name);
 endtask
 
 // Decisions whose FEXT span (lags 2 to 17) holds an aggressor decision with
 // a nonzero modulo count, where u and the folded level differ by 32 k
 task automatic report_fext_wraps(output int wrapped, output int compared);
-  wrapped = 0;
+  wrapped  = 0;
   compared = 0;
   for (int b = FLUSH + FFE_PRE; b < u_decision_sink.beat_data.size(); b++) begin
     int n = b - FFE_PRE;
@@ -265,9 +305,9 @@ task automatic report_fext_wraps(output int wrapped, output int compared);
     for (int p = 0; p < PAIRS; p++) begin
       bit any = 1'b0;
       for (int q = 0; q < PAIRS; q++)
-        for (int lag = 2; lag < 2 + FEXT_TAPS; lag++)
-          if (q != p && far_folds[n-FAR_DELAY-lag][`SEC_FOLD_COUNT_W*q+:`SEC_FOLD_COUNT_W] != 0)
-            any = 1'b1;
+      for (int lag = 2; lag < 2 + FEXT_TAPS; lag++)
+      if (q != p && far_folds[n-FAR_DELAY-lag][`SEC_FOLD_COUNT_W*q+:`SEC_FOLD_COUNT_W] != 0)
+        any = 1'b1;
       compared++;
       if (any) wrapped++;
     end
@@ -277,7 +317,8 @@ endtask
 
 // Long cable, where the partner's modulo count is nonzero on about half the
 // beats, with the set's FEXT taps. A slicer that fed folded levels to FEXT
-// would miss by 32 X k and the model comparison would fail.
+// would miss by 32 X k, and make replays the trace through such a model
+// (dv.model.thp_folded) to show that it fails there.
 task automatic test_thp_fext_wrap(string name);
   int wrapped, compared;
   test_begin({name, ".trace"});

@@ -1,0 +1,32 @@
+# Two linked ports on one cable, in a testbench of their own at reduced size
+
+TOP_TESTS_LINK := top_link
+TESTS += $(TOP_TESTS_LINK)
+
+LINK_OUT     := $(BUILD)/link
+LINK_SOURCES := dv/tb/sec_tb_link.sv $(wildcard dv/bfm/*.sv) $(wildcard dv/models/*.sv)
+LINK_RTL     := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_dfe.f rtl/checkers.f 2>/dev/null)
+LINK_FLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+                -Irtl -Idv/tb --top-module sec_tb_link -j 4 --x-assign unique --x-initial unique \
+                --output-split 20000 --output-split-cfuncs 5000 -GECHO_TAPS=64 -GNEXT_TAPS=32
+
+$(LINK_OUT)/obj/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(LINK_FLAGS) --Mdir $(@D) -o Vsec_tb_link -f rtl/sec_dfe.f -f rtl/checkers.f \
+	    $(LINK_SOURCES)
+
+# Each port writes its own trace, and the model replays both
+.PHONY: $(addprefix test-,$(TOP_TESTS_LINK))
+$(addprefix test-,$(TOP_TESTS_LINK)): test-%:
+	@mkdir -p $(LINK_OUT)
+	@flock $(LINK_OUT)/build.lock $(MAKE) --no-print-directory $(LINK_OUT)/obj/Vsec_tb_link
+	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
+	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/obj/Vsec_tb_link +test=$* \
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	@for port in master slave; do \
+	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
+	done
+	@status=0; for port in master slave; do \
+	    echo "$(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace"; \
+	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
+	done; exit $$status

@@ -1,0 +1,627 @@
+// Two linked ports, a master and a slave, training against each other
+`timescale 1ns / 1ps
+`include "sec_defs.vh"
+
+module sec_tb_link #(
+    parameter int ECHO_TAPS = `SEC_ECHO_TAPS,
+    parameter int NEXT_TAPS = `SEC_NEXT_TAPS
+);
+
+  localparam int PAIRS = `SEC_PAIRS;
+  localparam int PORTS = 2;
+  localparam int MASTER = 0;
+  localparam int SLAVE = 1;
+  localparam int SAMPLE_W = `SEC_PAIRS * `SEC_SAMPLE_W;
+  localparam int TXSYM_W = `SEC_PAIRS * `SEC_SYM_IDX_W;
+  localparam int TXDAC_W = `SEC_PAIRS * `SEC_TXDAC_W;
+  localparam int DECISION_W = `SEC_PAIRS * `SEC_DEC_W;
+  localparam int FLUSH = ECHO_TAPS + `SEC_FLUSH_EXTRA;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic reset = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1.25 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Both ports run at 400 MBd from one symbol clock
+  bit stream_on = 1'b0;
+  logic beat_next;
+
+  assign beat_next = stream_on;
+
+  // Port signals
+  logic [`SEC_PHASE_W-1:0] phase_code[PORTS];
+  logic [`SEC_STATE_W-1:0] train_state[PORTS];
+  logic retrain_req[PORTS];
+  logic m_txdac_valid[PORTS];
+  logic [TXDAC_W-1:0] m_txdac_data[PORTS];
+  logic [SAMPLE_W-1:0] adc_sample[PORTS];
+  longint line_signal[PORTS][PAIRS];
+
+  // Sampling phases. The slave's interpolator moves its sampling and its
+  // transmit together, so the master, whose clock is fixed, sees the slave's
+  // symbols at the slave's code negated.
+  logic [`SEC_PHASE_W-1:0] master_view_code;
+  logic [`SEC_PHASE_W-1:0] master_phase, slave_phase;
+  int master_slip, slave_slip;
+
+  assign master_view_code = -phase_code[SLAVE];
+
+  sec_phase_interp_model u_master_interp (
+      .clk       (clk),
+      .reset     (reset),
+      .step      (beat_next),
+      .phase_code(master_view_code),
+      .phase     (master_phase),
+      .slip      (master_slip)
+  );
+
+  sec_phase_interp_model u_slave_interp (
+      .clk       (clk),
+      .reset     (reset),
+      .step      (beat_next),
+      .phase_code(phase_code[SLAVE]),
+      .phase     (slave_phase),
+      .slip      (slave_slip)
+  );
+
+  longint master_line[PAIRS];
+  longint slave_line [PAIRS];
+
+  sec_link_cable_model u_link (
+      .clk            (clk),
+      .step           (beat_next),
+      .master_phase   (master_phase),
+      .master_slip    (master_slip),
+      .slave_phase    (slave_phase),
+      .slave_slip     (slave_slip),
+      .master_tx_valid(m_txdac_valid[MASTER]),
+      .master_tx_data (m_txdac_data[MASTER]),
+      .slave_tx_valid (m_txdac_valid[SLAVE]),
+      .slave_tx_data  (m_txdac_data[SLAVE]),
+      .master_line    (master_line),
+      .slave_line     (slave_line)
+  );
+
+  always_comb begin
+    line_signal[MASTER] = master_line;
+    line_signal[SLAVE]  = slave_line;
+  end
+
+  // Levels each port sent on m_txdac, by beat since reset
+  logic [PAIRS*`SEC_LEVEL_W-1:0] levels_sent[PORTS][$];
+
+  // Per port: PCS, ADC, streaming and management BFMs, the port and its trace
+  for (genvar port = 0; port < PORTS; port++) begin : side
+    logic [TXSYM_W-1:0] pcs_symbols;
+    logic s_sample_valid;
+    logic [SAMPLE_W-1:0] s_sample_data;
+    logic s_txsym_valid;
+    logic [TXSYM_W-1:0] s_txsym_data;
+    logic m_decision_valid;
+    logic [DECISION_W-1:0] m_decision_data;
+    logic [`SEC_MM_ADDR_W-1:0] s_mm_address;
+    logic s_mm_read;
+    logic s_mm_write;
+    logic [`SEC_MM_DATA_W-1:0] s_mm_writedata;
+    logic [`SEC_MM_BE_W-1:0] s_mm_byteenable;
+    logic [`SEC_MM_BURST_W-1:0] s_mm_burstcount;
+    logic s_mm_waitrequest;
+    logic [`SEC_MM_DATA_W-1:0] s_mm_readdata;
+    logic s_mm_readdatavalid;
+    logic [1:0] s_mm_response;
+    logic s_mm_writeresponsevalid;
+    logic irq;
+    logic [`SEC_DIAG_DATA_W-1:0] m_diag_data;
+    logic m_diag_valid;
+    logic m_diag_ready;
+    logic m_diag_startofpacket;
+    logic m_diag_endofpacket;
+    logic [`SEC_DIAG_EMPTY_W-1:0] m_diag_empty;
+
+    sec_pcs_model #(
+        .SEED(11 + 40 * port)
+    ) u_pcs (
+        .clk        (clk),
+        .step       (beat_next),
+        .train_state(train_state[port]),
+        .symbols    (pcs_symbols)
+    );
+
+    sec_adc_model #(
+        .SEED(5 + 40 * port)
+    ) u_adc (
+        .clk        (clk),
+        .step       (beat_next),
+        .line_signal(line_signal[port]),
+        .sample     (adc_sample[port])
+    );
+
+    sec_avst_source #(
+        .DATA_W(SAMPLE_W),
+        .SEED  (101 + port)
+    ) u_sample_source (
+        .clk      (clk),
+        .send     (beat_next),
+        .send_data(adc_sample[port]),
+        .valid    (s_sample_valid),
+        .data     (s_sample_data)
+    );
+
+    sec_avst_source #(
+        .DATA_W(TXSYM_W),
+        .SEED  (202 + port)
+    ) u_txsym_source (
+        .clk      (clk),
+        .send     (beat_next),
+        .send_data(pcs_symbols),
+        .valid    (s_txsym_valid),
+        .data     (s_txsym_data)
+    );
+
+    sec_avst_sink #(
+        .DATA_W(DECISION_W)
+    ) u_decision_sink (
+        .clk  (clk),
+        .valid(m_decision_valid),
+        .data (m_decision_data)
+    );
+
+    sec_avmm_master_bfm #(
+        .ADDR_W(`SEC_MM_ADDR_W),
+        .SEED  (303 + port)
+    ) u_mm (
+        .clk                 (clk),
+        .reset               (reset),
+        .m_address           (s_mm_address),
+        .m_read              (s_mm_read),
+        .m_write             (s_mm_write),
+        .m_writedata         (s_mm_writedata),
+        .m_byteenable        (s_mm_byteenable),
+        .m_burstcount        (s_mm_burstcount),
+        .m_waitrequest       (s_mm_waitrequest),
+        .m_readdata          (s_mm_readdata),
+        .m_readdatavalid     (s_mm_readdatavalid),
+        .m_response          (s_mm_response),
+        .m_writeresponsevalid(s_mm_writeresponsevalid)
+    );
+
+    sec_avmm_monitor #(
+        .ADDR_W     (`SEC_MM_ADDR_W),
+        .MAX_PENDING(`SEC_MM_MAX_PENDING),
+        .ALLOWANCE  (`SEC_MM_ALLOWANCE),
+        .MAX_BURST  (`SEC_MM_MAX_BURST)
+    ) u_mm_monitor (
+        .clk               (clk),
+        .reset             (reset),
+        .address           (s_mm_address),
+        .read              (s_mm_read),
+        .write             (s_mm_write),
+        .writedata         (s_mm_writedata),
+        .byteenable        (s_mm_byteenable),
+        .burstcount        (s_mm_burstcount),
+        .waitrequest       (s_mm_waitrequest),
+        .readdata          (s_mm_readdata),
+        .readdatavalid     (s_mm_readdatavalid),
+        .response          (s_mm_response),
+        .writeresponsevalid(s_mm_writeresponsevalid)
+    );
+
+    sec_avst_ready_sink #(
+        .DATA_W (`SEC_DIAG_DATA_W),
+        .EMPTY_W(`SEC_DIAG_EMPTY_W),
+        .SEED   (404 + port)
+    ) u_diag_sink (
+        .clk          (clk),
+        .reset        (reset),
+        .data         (m_diag_data),
+        .valid        (m_diag_valid),
+        .ready        (m_diag_ready),
+        .startofpacket(m_diag_startofpacket),
+        .endofpacket  (m_diag_endofpacket),
+        .empty        (m_diag_empty)
+    );
+
+    sec_top #(
+        .THP      (0),
+        .ECHO_TAPS(ECHO_TAPS),
+        .NEXT_TAPS(NEXT_TAPS)
+    ) dut (
+        .clk                    (clk),
+        .reset                  (reset),
+        .reset_req              (1'b0),
+        .s_sample_valid         (s_sample_valid),
+        .s_sample_data          (s_sample_data),
+        .s_txsym_valid          (s_txsym_valid),
+        .s_txsym_data           (s_txsym_data),
+        .m_txdac_valid          (m_txdac_valid[port]),
+        .m_txdac_data           (m_txdac_data[port]),
+        .m_decision_valid       (m_decision_valid),
+        .m_decision_data        (m_decision_data),
+        .s_mm_address           (s_mm_address),
+        .s_mm_read              (s_mm_read),
+        .s_mm_write             (s_mm_write),
+        .s_mm_writedata         (s_mm_writedata),
+        .s_mm_byteenable        (s_mm_byteenable),
+        .s_mm_burstcount        (s_mm_burstcount),
+        .s_mm_waitrequest       (s_mm_waitrequest),
+        .s_mm_readdata          (s_mm_readdata),
+        .s_mm_readdatavalid     (s_mm_readdatavalid),
+        .s_mm_response          (s_mm_response),
+        .s_mm_writeresponsevalid(s_mm_writeresponsevalid),
+        .irq                    (irq),
+        .m_diag_data            (m_diag_data),
+        .m_diag_valid           (m_diag_valid),
+        .m_diag_ready           (m_diag_ready),
+        .m_diag_startofpacket   (m_diag_startofpacket),
+        .m_diag_endofpacket     (m_diag_endofpacket),
+        .m_diag_empty           (m_diag_empty),
+        .phase_code             (phase_code[port]),
+        .train_state            (train_state[port]),
+        .retrain_req            (retrain_req[port])
+    );
+
+    always @(posedge clk) begin
+      if (reset) levels_sent[port].delete();
+      else if (m_txdac_valid[port]) begin
+        logic [PAIRS*`SEC_LEVEL_W-1:0] word;
+        for (int p = 0; p < PAIRS; p++)
+          word[`SEC_LEVEL_W*p+:`SEC_LEVEL_W] = `SEC_LEVEL_W'(
+              $signed(m_txdac_data[port][`SEC_TXDAC_W*p+:`SEC_TXDAC_W]) >>> `SEC_TXDAC_FRAC);
+        levels_sent[port].push_back(word);
+      end
+    end
+
+    // Trace in the format of sec_tb, one file per port
+    int trace_fd = 0;
+    logic irq_traced = 1'b0;
+    logic reset_traced = 1'b1;
+    logic [`SEC_STATE_W-1:0] state_traced = '0;
+    logic [`SEC_PHASE_W-1:0] phase_traced = '0;
+
+    always @(posedge clk) begin
+      if (trace_fd != 0) begin
+        if (reset) $fwrite(trace_fd, "R %0d\n", cycle);
+        if (s_sample_valid || s_txsym_valid)
+          $fwrite(trace_fd, "I %0d %0d %h %0d %h\n", cycle, s_sample_valid, s_sample_data,
+                  s_txsym_valid, s_txsym_data);
+        if (m_decision_valid) $fwrite(trace_fd, "O %0d %h\n", cycle, m_decision_data);
+        if (m_txdac_valid[port]) $fwrite(trace_fd, "X %0d %h\n", cycle, m_txdac_data[port]);
+        if (irq !== irq_traced) $fwrite(trace_fd, "Q %0d %0d\n", cycle, irq);
+        if (!reset && (reset_traced || train_state[port] !== state_traced))
+          $fwrite(trace_fd, "T %0d %h\n", cycle, train_state[port]);
+        if (retrain_req[port]) $fwrite(trace_fd, "Y %0d\n", cycle);
+        if (!reset && (reset_traced || phase_code[port] !== phase_traced))
+          $fwrite(trace_fd, "H %0d %h\n", cycle, phase_code[port]);
+        if (!reset && m_diag_valid)
+          $fwrite(trace_fd, "G %0d %h %0d %0d %0d\n", cycle, m_diag_data, m_diag_startofpacket,
+                  m_diag_endofpacket, m_diag_empty);
+      end
+      irq_traced <= irq;
+      reset_traced <= reset;
+      state_traced <= train_state[port];
+      phase_traced <= phase_code[port];
+    end
+  end
+
+  int errors = 0;
+  string cases_dir = "dv/tests/cases";
+  string port_name[PORTS] = '{"master", "slave"};
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // Management access per port
+  task automatic mm_write(int port, logic [`SEC_MM_ADDR_W-1:0] address, logic [31:0] data);
+    logic [1:0] response;
+    if (port == MASTER) side[MASTER].u_mm.write(address, data, 4'hf, response);
+    else side[SLAVE].u_mm.write(address, data, 4'hf, response);
+    if (response !== `SEC_RESP_OKAY)
+      fail($sformatf("%s: write %h = %h answered %b", port_name[port], address, data, response));
+  endtask
+
+  task automatic mm_read(int port, logic [`SEC_MM_ADDR_W-1:0] address, output logic [31:0] data);
+    logic [1:0] response;
+    if (port == MASTER) side[MASTER].u_mm.read(address, data, response);
+    else side[SLAVE].u_mm.read(address, data, response);
+    if (response !== `SEC_RESP_OKAY)
+      fail($sformatf("%s: read %h answered %b", port_name[port], address, response));
+  endtask
+
+  function automatic longint unsigned beats_taken();
+    return side[MASTER].u_sample_source.beats;
+  endfunction
+
+  task automatic wait_beats(int count);
+    longint unsigned target = beats_taken() + count;
+    while (beats_taken() < target) @(posedge clk);
+  endtask
+
+  function automatic string state_name(logic [`SEC_STATE_W-1:0] state);
+    case (state)
+      `SEC_ST_IDLE:     return "IDLE";
+      `SEC_ST_INIT:     return "INIT";
+      `SEC_ST_CANCEL:   return "CANCEL";
+      `SEC_ST_QUIET:    return "QUIET";
+      `SEC_ST_EQUALIZE: return "EQUALIZE";
+      `SEC_ST_TRACK:    return "TRACK";
+      default:          return $sformatf("state %0d", state);
+    endcase
+  endfunction
+
+  // Trace files, opened before reset so the R records are in them
+  task automatic traces_open(string name);
+    int fd[PORTS];
+    foreach (fd[port]) begin
+      string path = $sformatf("%s_%s.trace", name, port_name[port]);
+      fd[port] = $fopen(path, "w");
+      if (fd[port] == 0) $fatal(1, "cannot write trace %s", path);
+      $fwrite(fd[port], "P THP 0\nP ECHO_TAPS %0h\nP NEXT_TAPS %0h\n", ECHO_TAPS, NEXT_TAPS);
+    end
+    side[MASTER].trace_fd = fd[MASTER];
+    side[SLAVE].trace_fd = fd[SLAVE];
+    side[MASTER].u_mm.trace_fd = fd[MASTER];
+    side[SLAVE].u_mm.trace_fd = fd[SLAVE];
+  endtask
+
+  task automatic traces_close();
+    #0.1;
+    $fwrite(side[MASTER].trace_fd, "E %0d\n", cycle - 1);
+    $fwrite(side[SLAVE].trace_fd, "E %0d\n", cycle - 1);
+    $fclose(side[MASTER].trace_fd);
+    $fclose(side[SLAVE].trace_fd);
+    side[MASTER].trace_fd = 0;
+    side[SLAVE].trace_fd = 0;
+    side[MASTER].u_mm.trace_fd = 0;
+    side[SLAVE].u_mm.trace_fd = 0;
+  endtask
+
+  // Start-up settings, written during INIT as software would
+  int phase_beats = 8192;
+  localparam int TRACK_BEATS = 8192;
+
+  function automatic int startup_beats();
+    return 8 + FLUSH + 3 * phase_beats + 200;
+  endfunction
+
+  task automatic port_setup(int port);
+    logic [31:0] ctrl = `SEC_CTRL_RESET;
+    int round_trip = `SEC_TXDAC_LAT + 1 + u_link.round_trip() + 1 + side[MASTER].u_adc.LATENCY;
+    ctrl[`SEC_CTRL_RATE] = 1'b0;
+    ctrl[`SEC_CTRL_AUTO_START] = 1'b0;
+    ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
+    ctrl[`SEC_CTRL_AUTO_RETRAIN] = 1'b0;
+    ctrl[`SEC_CTRL_FILTERED] = 1'b1;
+    for (int p = 0; p < PAIRS; p++)
+      mm_write(port, `SEC_REG_DELAY0 + p, (round_trip - `SEC_ALIGN_OFFSET) << 8);
+    mm_write(port, `SEC_REG_CANCEL_LEN, phase_beats);
+    mm_write(port, `SEC_REG_EQUALIZE_LEN, phase_beats);
+    mm_write(port, `SEC_REG_GEAR_LEN, phase_beats / 4);
+    mm_write(port, `SEC_REG_CANCEL_CHECK, 32'h0);
+    mm_write(port, `SEC_REG_MSE_EQ, 32'h00ff_ffff);
+    mm_write(port, `SEC_REG_MSE_DIV, 32'h00ff_ffff);
+    mm_write(port, `SEC_REG_CTRL, ctrl);
+  endtask
+
+  // Lock of the slave, polled over MM through TRACK
+  task automatic slave_lock_watch(int beats, output int lock_beats);
+    longint unsigned start = beats_taken();
+    logic [31:0] status, irq_status;
+    bit reported = 1'b0;
+    lock_beats = -1;
+    while (beats_taken() < start + beats) begin
+      wait_beats(128);
+      mm_read(SLAVE, `SEC_REG_STATUS, status);
+      mm_read(SLAVE, `SEC_REG_IRQ_STATUS, irq_status);
+      if (status[`SEC_STAT_LOCK] && lock_beats < 0) lock_beats = int'(beats_taken() - start);
+      if (!reported && lock_beats >= 0 && (!status[`SEC_STAT_LOCK] ||
+                                           irq_status[`SEC_IRQ_LOCK_LOST])) begin
+        fail($sformatf("slave lost lock %0d beats into TRACK", beats_taken() - start));
+        reported = 1'b1;
+      end
+    end
+    if (lock_beats < 0) fail("slave loop never locked in TRACK");
+    $display("slave lock read %0d beats into TRACK", lock_beats);
+  endtask
+
+  // Decisions of one port against the levels the other sent. Each pair has
+  // its own delay, because the cable skews the pairs and an unaided FFE may
+  // settle on a different cursor per pair. The delay is found over the first
+  // half of the window and held for the rest, where a pair may have at most
+  // 1 % symbol errors, as the ADC noise makes a few.
+  localparam int MAX_DELAY = 64;
+
+  task automatic decisions_check(int port, int beats);
+    int other = PORTS - 1 - port;
+    int last = (port == MASTER) ? side[MASTER].u_decision_sink.beat_data.size() :
+        side[SLAVE].u_decision_sink.beat_data.size();
+    int first = last - beats;
+    int middle = first + beats / 2;
+    int errors_seen = 0;
+    string text = "";
+    for (int p = 0; p < PAIRS; p++) begin
+      int best_delay = 0, best_errors = beats + 1, count;
+      for (int delay = 0; delay < MAX_DELAY; delay++) begin
+        count = symbol_errors(port, other, p, first, middle, delay);
+        if (count < best_errors) begin
+          best_errors = count;
+          best_delay  = delay;
+        end
+      end
+      count = symbol_errors(port, other, p, middle, last, best_delay);
+      if (count * 100 > last - middle) errors_seen += count;
+      text = {text, $sformatf(" pair %0d: %0d errors at delay %0d,", p, count, best_delay)};
+    end
+    $display("%s decisions against the %s levels over %0d beats:%s", port_name[port],
+             port_name[other], last - middle, text);
+    if (errors_seen != 0)
+      fail($sformatf("%s: %0d symbol errors on pairs above 1 %% after alignment", port_name[port],
+                     errors_seen));
+  endtask
+
+  // Decision output beat b carries decision b - FFE_PRE, compared with the
+  // level the other port sent delay beats before it
+  function automatic int symbol_errors(int port, int other, int pair, int first, int last,
+                                       int delay);
+    int count = 0;
+    for (int b = first; b < last; b++) begin
+      logic [DECISION_W-1:0] data;
+      int n = b - `SEC_FFE_PRE - delay;
+      int index;
+      if (n < 0 || n >= levels_sent[other].size()) begin
+        count++;
+        continue;
+      end
+      data = (port == MASTER) ? side[MASTER].u_decision_sink.beat_data[b] :
+          side[SLAVE].u_decision_sink.beat_data[b];
+      index = int'(data[`SEC_DEC_W*pair+`SEC_SOFT_W+:`SEC_SYM_IDX_W]);
+      if (2 * index - 15 != int'($signed(levels_sent[other][n][`SEC_LEVEL_W*pair+:`SEC_LEVEL_W])))
+        count++;
+    end
+    return count;
+  endfunction
+
+  task automatic wait_track(int port, int max_beats);
+    longint unsigned limit = beats_taken() + max_beats;
+    while (train_state[port] !== `SEC_ST_TRACK) begin
+      if (beats_taken() >= limit) begin
+        fail($sformatf("%s: no TRACK within %0d beats, train_state %s", port_name[port], max_beats,
+                       state_name(train_state[port])));
+        return;
+      end
+      @(posedge clk);
+    end
+    $display("%s in TRACK at beat %0d", port_name[port], beats_taken());
+  endtask
+
+  task automatic monitors_read(int port);
+    logic [31:0] mse, status, irq_status;
+    for (int p = 0; p < PAIRS; p++) begin
+      mm_read(port, `SEC_REG_MSE0 + p, mse);
+      $display("%s pair %0d: MSE %0.5f", port_name[port], p, real'(mse) / 65536.0);
+    end
+    mm_read(port, `SEC_REG_STATUS, status);
+    mm_read(port, `SEC_REG_IRQ_STATUS, irq_status);
+    $display("%s STATUS %h, IRQ_STATUS %h", port_name[port], status, irq_status);
+    if (!irq_status[`SEC_IRQ_TRAIN_DONE]) fail($sformatf("%s: TRAIN_DONE not set", port_name[port]));
+  endtask
+
+  // The slave's loop running away shows as its code moving by symbols. We stop
+  // the run with a failure before a sampling phase slips past the far end.
+  localparam int RUNAWAY_CODES = 3 * (1 << `SEC_PHASE_W);
+
+  task automatic runaway_watch(string name);
+    forever begin
+      @(posedge clk);
+      if (u_slave_interp.code_unwrapped > RUNAWAY_CODES ||
+          u_slave_interp.code_unwrapped < -RUNAWAY_CODES) begin
+        fail($sformatf("slave phase_code moved %0d codes, slave in %s",
+                       u_slave_interp.code_unwrapped, state_name(train_state[SLAVE])));
+        link_end(name);
+      end
+    end
+  endtask
+
+  task automatic link_end(string name);
+    if (side[MASTER].u_mm.errors + side[SLAVE].u_mm.errors != 0) fail("MM master errors");
+    if (side[MASTER].u_mm_monitor.errors + side[SLAVE].u_mm_monitor.errors != 0)
+      fail("MM monitor errors");
+    traces_close();
+    if (errors == 0) begin
+      $display("PASS %s", name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", name, errors);
+      $fatal(1, "%s failed", name);
+    end
+  endtask
+
+  // Both ports leave reset together with AUTO_START, so their timelines line
+  // up. Each side samples the far end four symbols early, which the receiver
+  // does not notice and which leaves room for the code to move either way.
+  localparam int MARGIN_CODES = 4 * (1 << `SEC_PHASE_W);
+  bit detector_from_track = 1'b0;
+  logic [3:0] track_pairs = 4'hf;
+  logic [31:0] slave_ffe_hold;
+
+  task automatic test_link(string name, int slave_offset, int ppm);
+    int lock_beats;
+    max_cycles = 4 * startup_beats() + 4 * TRACK_BEATS;
+    traces_open(name);
+    u_link.load($sformatf("%s/cable_mid_400.txt", cases_dir), ECHO_TAPS, NEXT_TAPS);
+    side[MASTER].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
+    side[SLAVE].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
+    side[MASTER].u_adc.noise = 1;
+    side[SLAVE].u_adc.noise = 1;
+    side[MASTER].u_pcs.follow_state = 1'b1;
+    side[SLAVE].u_pcs.follow_state = 1'b1;
+    u_slave_interp.phase_step(slave_offset - MARGIN_CODES);
+    u_slave_interp.offset_ppm = ppm;
+    u_master_interp.phase_step(-slave_offset - MARGIN_CODES);
+    u_master_interp.offset_ppm = -ppm;
+
+    repeat (16) @(posedge clk);
+    reset <= 1'b0;
+    #0.1;
+    fork
+      port_setup(MASTER);
+      port_setup(SLAVE);
+    join
+    @(posedge clk);
+    stream_on <= 1'b1;
+
+    fork
+      runaway_watch(name);
+    join_none
+    // With +detector_from_track the slave's detector takes no pair until
+    // TRACK and then the pairs of +track_pairs, which separates the start-up
+    // from acquisition in EQUALIZE. +slave_ffe_hold=<hex> overrides FFE_HOLD.
+    if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800);
+    if ($value$plusargs("slave_ffe_hold=%h", slave_ffe_hold))
+      mm_write(SLAVE, `SEC_REG_FFE_HOLD, slave_ffe_hold);
+    fork
+      wait_track(MASTER, startup_beats());
+      wait_track(SLAVE, startup_beats());
+    join
+    if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800 | track_pairs);
+    slave_lock_watch(TRACK_BEATS, lock_beats);
+    $display("slave sampling position %0d codes, phase_code moved %0d codes",
+             slave_slip * (1 << `SEC_PHASE_W) + int'(slave_phase) + MARGIN_CODES,
+             u_slave_interp.code_unwrapped);
+    decisions_check(MASTER, TRACK_BEATS / 2);
+    decisions_check(SLAVE, TRACK_BEATS / 2);
+    monitors_read(MASTER);
+    monitors_read(SLAVE);
+    link_end(name);
+  endtask
+
+  // Watchdog
+  longint unsigned max_cycles = 0;
+
+  always @(posedge clk) begin
+    if (max_cycles != 0 && cycle >= max_cycles)
+      $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+  end
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) $fatal(1, "no +test=<name>");
+    void'($value$plusargs("cases=%s", cases_dir));
+    detector_from_track = $test$plusargs("detector_from_track");
+    void'($value$plusargs("phase_beats=%d", phase_beats));
+    void'($value$plusargs("track_pairs=%h", track_pairs));
+    case (name)
+      "top_link": begin
+        int ppm;
+        if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
+        test_link(name, 10, ppm);
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+# THP build top-level tests
+
+TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_frozen_mid_400 \
+                 top_thp_frozen_mid_200 top_thp_frozen_long_400 top_thp_frozen_long_200 \
+                 top_thp_impulse_400 top_thp_impulse_200 top_thp_wrap top_thp_random_init \
+                 top_thp_swap_precoder top_thp_fext_wrap
+TESTS += $(TOP_TESTS_THP)
+
+TB_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
+
+$(TB_OUT)/thp_small/Vsec_tb: $(TB_SOURCES) $(TB_RTL) $(TB_THP_RTL) rtl/sec_defs.vh rtl/sec_dfe.f \
+                             rtl/sec_thp.f rtl/checkers.f rtl/checkers_thp.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TB_FLAGS) $(TB_SMALL) -GTHP=1 --Mdir $(@D) -o Vsec_tb -f rtl/sec_thp.f \
+	    -f rtl/checkers.f -f rtl/checkers_thp.f $(filter-out rtl/%,$(filter %.sv,$(TB_SOURCES)))
+
+thp_extra = $(if $(filter top_thp_random_init,$(1)),+verilator+rand+reset+2)
+
+.PHONY: $(addprefix test-,$(TOP_TESTS_THP))
+$(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
+	@flock $(TB_OUT)/thp_small.lock $(MAKE) --no-print-directory $(TB_OUT)/thp_small/Vsec_tb
+	@rm -f $(TB_OUT)/$*.trace
+	cd $(TB_OUT) && $(abspath $(TB_OUT))/thp_small/Vsec_tb +test=$* \
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call thp_extra,$*)
+	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
+	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
+	$(if $(filter top_thp_fext_wrap,$*),$(PYTHON) -m dv.model.thp_folded $(TB_OUT)/$*.trace)
+
+# Partner precoders and THP sets, from the DFE-build sets that make cases writes
+.PHONY: thp-cases
+thp-cases:
+	$(PYTHON) -m dv.model.thp_cases dv/tests/cases

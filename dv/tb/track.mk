@@ -1,0 +1,14 @@
+# Timing recovery and tracking tests, on the reduced DFE testbench of test.mk
+
+TOP_TESTS_TRACK := top_track_ppm top_track_phase_step top_track_step_after_cancel \
+                   top_track_drift_long
+TESTS += $(TOP_TESTS_TRACK)
+
+.PHONY: $(addprefix test-,$(TOP_TESTS_TRACK))
+$(addprefix test-,$(TOP_TESTS_TRACK)): test-%: | $(TB_OUT)
+	@flock $(TB_OUT)/small.lock $(MAKE) --no-print-directory $(TB_OUT)/small/Vsec_tb
+	@rm -f $(TB_OUT)/$*.trace
+	cd $(TB_OUT) && $(abspath $(TB_OUT))/small/Vsec_tb +test=$* \
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
+	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
