@@ -77,8 +77,9 @@ yet, and the row stays open until that test passes.
        capture during a swap answer SLAVEERROR, a retrain waits for the
        wavefront, and a running wavefront completes under ``reset_req``.
      - ``csr_errors``, ``csr_reset_req``, ``top_reset_req``,
-       ``train_swap_400``, ``train_rate_400`` (retrain deferred by a swap);
-       snapshot during a swap at the top level (planned)
+       ``train_swap_400``, ``train_rate_400`` (retrain deferred by a swap),
+       ``top_diag_capture_400``, ``top_diag_capture_200`` (snapshot during a
+       swap and swap during a snapshot), ``top_rate_change_retrain``
    * - 7
      - The live precoder coefficients are never initialized, so after
        power-up the precoder sends garbage and X circulates in its feedback
@@ -89,8 +90,7 @@ yet, and the row stays open until that test passes.
        swap names a class (receive, precoder or both).
      - ``csr_swap`` (classes), ``thp_precoder_random_400``,
        ``thp_precoder_x_400`` (reset from unknown state, X never reaches
-       ``m_txdac``); precoder-only swap while tracking at the top level
-       (planned)
+       ``m_txdac``), ``top_thp_random_init``, ``top_thp_swap_precoder``
    * - 8
      - In CANCEL the partner is silent, so a perfect canceller leaves zero,
        which slices to the nearest odd level with an error of 1. The
@@ -98,8 +98,8 @@ yet, and the row stays open until that test passes.
      - high
      - In CANCEL the monitor compares residual power with raw sample power
        (``CANCEL_CHECK``).
-     - ``train_checks_400``, ``train_checks_200``; start-up on the three
-       cables (planned)
+     - ``train_checks_400``, ``train_checks_200``; ``model_startup`` runs
+       the three cables and fails on cancellation (known issue)
    * - 9
      - DFE tap 3 and FEXT lag 3 have to be multiplied and subtracted in the
        tail cycle, about 2.55 ns against 2.5 ns before wiring. FEXT lags 3
@@ -116,9 +116,10 @@ yet, and the row stays open until that test passes.
      - Live adapted coefficients carry six guard bits below the 18. Taps
        and the management port see the upper 18 bits.
      - ``chain_echo_small`` (group port with guard bits),
-       ``adapt_unit_400`` (24-bit updates); cancellation on the three cables
-       (planned, the float twin reaches only about 27 dB on the mid cable
-       with the reset step table)
+       ``adapt_unit_400`` (24-bit updates); ``model_startup`` measures
+       cancellation on the three cables and misses 45 dB (known issue, the
+       best trial reached 18 to 30 dB in the model and 31 to 41 dB in the
+       twin)
    * - 11
      - With a bulk delay of 31 symbols a pair's latency is 12 cycles plus 39
        symbols, over the bound.
@@ -134,7 +135,8 @@ yet, and the row stays open until that test passes.
        then QUIET and the slave QUIET then CANCEL. Quiet zeroes ``m_txdac`` and the transmit
        history, and both turns fit inside 400,000 symbols.
      - ``front_txhist`` (quiet), ``train_roles_400``, ``train_roles_200``,
-       ``top_train_short``; two linked ports taking turns (planned)
+       ``top_train_short``; ``top_link`` takes the turns and reaches TRACK
+       on both ports, but fails on symbol errors (known issue)
    * - 13
      - Echo and NEXT adapted from the plain slicer error can diverge,
        because the error has passed through the FFE. With FFE taps 0.6, 1,
@@ -151,8 +153,8 @@ yet, and the row stays open until that test passes.
      - medium
      - FEXT and the timing detector use unfolded decisions with the modulo
        count.
-     - ``thp_fext_400``, ``thp_fext_200``, ``timing_thp_unit_400``; THP
-       FEXT at the top level (planned)
+     - ``thp_fext_400``, ``thp_fext_200``, ``timing_thp_unit_400``,
+       ``top_thp_fext_wrap``
    * - 15
      - The timing loop has no stable phase, because the adaptive FFE
        re-centres on any phase and cancels what the detector measures. The
@@ -161,8 +163,9 @@ yet, and the row stays open until that test passes.
      - The first precursor tap is held at ``FFE_HOLD.VALUE`` while the loop
        runs, in the RTL, the reference model and its float twin.
      - ``ffe_adapt_400``, ``ffe_adapt_200``, ``adapt_unit_400`` (hold),
-       ``timing_drift_400``, ``timing_drift_200``; long phase drift test at
-       the top level (planned)
+       ``timing_drift_400``, ``timing_drift_200``;
+       ``top_track_drift_long`` fails because a slave does not acquire in
+       start-up (known issue)
    * - 16
      - A write burst begun under the allowance after ``reset_req`` cannot
        drain, because its later beats are held off by waitrequest.
@@ -198,3 +201,23 @@ yet, and the row stays open until that test passes.
      - INIT writes begin four cycles after INIT is entered, after every
        update decided before it has landed.
      - ``adapt_unit_400`` (INIT in mid-run), ``model_adapt``
+   * - 20
+     - A slave enters EQUALIZE with the unity FFE, so the soft values
+       saturate and the timing detector sees a large bias that does not
+       depend on the phase. The loop integrates it and the phase passes a
+       whole symbol within the first decisions.
+     - high
+     - In EQUALIZE the loop takes a decision only if every selected pair is
+       within two levels of its decisions on this beat and the one before.
+       TRACK is not gated.
+     - ``timing_acquire_400``, ``timing_acquire_200`` (fail on the loop
+       without the gate), ``timing_unit_400``; acquisition during a
+       start-up is still open (known issue)
+   * - 21
+     - Port valids, ``waitrequest`` and ``irq`` were gated with ``reset``
+       combinationally, which puts the unbuffered reset net on output paths.
+     - medium
+     - Every port valid, ``waitrequest`` and ``irq`` comes from a register
+       with a synchronous reset, idle from the cycle after reset is sampled.
+     - ``top_reset_mid``, ``top_reset_req``, ``top_random_init``, the
+       bound checkers' idle assertions, ``slicer_*`` reset tests

@@ -120,25 +120,63 @@ Top-level tests
      - start-up from reset at reduced size with short phases, master and
        slave, the partner following the timeline, checked against the model
      - in place
-   * - start-up
-     - three cables from reset, cancellation 45 dB below raw echo and SNR
-       within 0.5 dB of the float twin inside 400,000 symbols; two linked
-       ports taking turns in CANCEL and QUIET
-     - planned
-   * - tracking
-     - 100 ppm offset, phase steps, clip bursts with freeze and resume, a bad
-       set swapped in, retrain inside the start-up bound; phase step right
-       after echo convergence; clip burst during a swap; a phase drift test
-       long enough to show the first precursor hold
-     - planned
-   * - THP
-     - THP build frozen test at the top level, precoder-only swap while
-       tracking
-     - planned
-   * - diagnostics
-     - every modeled reflection within one tap of the estimate from the
-       channel model
-     - planned
+   * - top_startup_mid_400, model_startup
+     - start-up from reset on the mid cable at reduced size checked against
+       the model; the six start-ups (three cables, both rates) of the model
+       and its twin over 400,000 symbols with cancellation 45 dB below raw
+       echo and SNR within 0.5 dB of the twin
+     - in place, failing (known issue)
+   * - top_track_ppm, top_track_phase_step, top_track_step_after_cancel,
+       top_track_drift_long
+     - 100 ppm offset in slave mode, phase steps while converged, a phase
+       step right after echo convergence, a long noisy run with drift in
+       which the FFE peak stays on its main tap
+     - in place, failing (known issue)
+   * - top_link
+     - two ports, master and slave, on one cable, each training unaided to
+       TRACK, decisions against the other port's symbols
+     - in place, failing (known issue)
+   * - top_irq_events, top_irq_overflow, top_irq_timing
+     - every ``IRQ_STATUS`` source raised by its own event, the ``irq`` pin
+       following ``IRQ_ENABLE``, write-one-to-clear
+     - in place
+   * - top_counters
+     - MSE, SNR and clip counters against the model, saturation and clear
+     - in place
+   * - top_bad_set_retrain, top_rate_change_retrain, top_rate_change_abrupt
+     - a bad set swapped in raises divergence and retrains; a rate change
+       forces a retrain after the running wavefront, with the stream stopped
+       and running
+     - in place; bad set and running-stream rate change failing (known
+       issue)
+   * - top_thp_frozen, top_thp_impulse
+     - THP build with the partner precoding, three cables, both rates, and
+       the latency with skew, MM bursts and diagnostics backpressure
+     - in place
+   * - top_thp_wrap, top_thp_random_init, top_thp_swap_precoder,
+       top_thp_fext_wrap
+     - a precoder wrap at peak amplitude without overflow, start-up from
+       random storage, precoder-only swaps while tracking, FEXT on wrapping
+       aggressors through the unfolded decisions
+     - in place
+   * - top_diag_capture, top_impulse_diag
+     - snapshots of every pair, first tap, count and ``empty`` value under
+       random ready, SLAVEERROR between captures and swaps, and the latency
+       with captures running beside MM bursts, both rates
+     - in place
+   * - top_diag_reflections_full
+     - every modeled reflection of the mid cable within one tap of the
+       estimate from the channel model, from echo taps the block adapted
+     - in place
+
+Formal
+------
+
+``make formal`` proves with SymbiYosys that the diagnostics source sends a
+beat only when ready was high one or two cycles before, sends the header and
+every buffer word once and in order with the right framing and ``empty``, and
+never stalls while ready stays high. The proof is unbounded (ABC PDR), and a
+cover task shows a long packet ending after the sink paused.
 
 Cover points
 ------------
