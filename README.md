@@ -102,6 +102,12 @@ testbench joins two ports, one master and one slave, through one cable.
 SymbiYosys proves the diagnostics source's ready window, beat order and
 progress (`dv/formal`). The test plan is `doc/test_plan.rst`.
 
+The top-level tests whose names end in `_full` run at full size. The others,
+the linked ports and the model's start-up acceptance (`model_startup`) run at
+64 echo and 32 NEXT taps, on cable responses cut to that span where a test
+needs the line cancelled completely, because full size adds run time and
+nothing else to what they check.
+
 ## Running
 
 ```
