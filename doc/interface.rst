@@ -86,6 +86,10 @@ symbol cycles, and ``s_txsym_valid`` must be high on exactly the same cycles.
 Pipeline registers advance on every cycle and carry a valid bit, while state
 indexed by symbol (tap chains, histories, decision feedback) advances only on
 symbol cycles. The same RTL serves both rates with the same cycle latency.
+A ``CTRL.RATE`` write applies to every beat from then on, those already in
+the pipeline included, because the rate is not carried with the beats. A
+real line restarts when its rate changes, so we leave the decisions around
+the write undefined rather than finish the old beats at the old rate.
 
 A beat off the cadence sets ``IRQ_STATUS.CADENCE_ERR``. At 200 MBd that is a
 valid in two consecutive cycles on either sink. At both rates it is a cycle in
@@ -662,8 +666,8 @@ Start-up sequence
      - no adaptation, PAM16 slicer, transmit follows the PCS
    * - 1
      - INIT
-     - live cancellers, FEXT and DFE cleared, FFE set to unity at the main
-       tap, precoder cleared, then a flush
+     - live cancellers, FEXT and DFE cleared, FFE set to ``FFE_INIT`` at the
+       main tap, precoder cleared, then a flush
    * - 2
      - CANCEL
      - own turn: we transmit, the partner is silent, echo and NEXT adapt on
@@ -736,10 +740,13 @@ Monitors
 ~~~~~~~~
 
 The sequencer keeps three leaky averages per pair, each updated with
-``A <- A + ((x - A) >>> MSE_CFG.LEAK)`` in signed arithmetic wide enough
-that nothing overflows, with LEAK as it stands in the cycle before the update
-lands. All three are 0 after ``reset`` and in every cycle
-in which the state is INIT.
+``A <- A + ((x * 2^8 - A) >>> MSE_CFG.LEAK)`` in signed arithmetic wide
+enough that nothing overflows, with LEAK as it stands in the cycle before
+the update lands. A carries 8 fraction bits below the sample's LSB, so that
+the floor of the shift (``2^(LEAK - 8)`` sample LSBs) stays far below the
+residuals the checks must see. The CANCEL check compares the averages with
+their fraction bits, and ``MSE_p`` below drops them. All
+three are 0 after ``reset`` and in every cycle in which the state is INIT.
 
 .. list-table::
    :header-rows: 1
@@ -763,7 +770,7 @@ in which the state is INIT.
      - ``T0(j) + 8``
 
 An update that would land in a cycle whose state is INIT is dropped.
-``MSE_p`` reads ``min(M_p, 2^24 - 1)`` (Q8.16) and ``SNR_p`` reads the slicer
+``MSE_p`` reads ``min(M_p >>> 8, 2^24 - 1)`` (Q8.16) and ``SNR_p`` reads the slicer
 SNR in dB (Q8.8) against the PAM16 signal power of 85. With L the position
 of the leading one of ``MSE_p`` and f the five bits below it (zeros shifted
 in where L is below 5)::
@@ -856,13 +863,18 @@ the update's decision cycle, and otherwise the slicer error, filtered if
 ``CTRL.FILTERED_ERROR`` is set in that cycle::
 
     eq_p(n) = sat8(e_p(n) >>> 4)                 (Q4.4)
-    Fq_p[m] = F_p[m] >>> 10                      (Q3.5, 8 bits)
+    Fq_p[m] = sat8((F_p[m] + H) >>> S)           (8 bits)
     ef_p(j) = sum_{m=0}^{31} Fq_p[m] * eq_p(j - 8 + m)     filtered
     ef_p(j) = e_p(j)                                       plain
 
-``Fq`` is taken from the live FFE coefficients (their upper 18 bits) as they
-stand in cycle ``T0(j + 31) + 13``, and ``eq`` of a decision before the first
-after ``reset`` is 0. A build with fewer FFE taps sums m from 0 to
+with S the field ``FILT_CFG.SHIFT`` and H equal to ``2^(S-1)``, or 0 when S
+is 0. ``F`` is a live FFE coefficient (its upper 18 bits, Q3.15) as it
+stands in cycle ``T0(j + 31) + 13``, and S is read in the same cycle. The
+FFE of a converged line has its main tap near ``FFE_INIT`` and its other
+taps well below it, so S is chosen to keep the main tap inside the 8-bit
+range with room to grow while the small taps keep a few bits (the reset
+value 7 maps the INIT value 0.156 to 40 and saturates at 0.5). ``eq`` of a
+decision before the first after ``reset`` is 0. A build with fewer FFE taps sums m from 0 to
 ``SEC_FFE_TAPS - 1`` over ``eq_p(j - SEC_FFE_PRE + m)`` and keeps every
 cycle of the full size. Only the sign of ``ef`` is used, so the 8-bit products lose
 nothing that matters. ``ef`` is the true gradient of the slicer error with
@@ -908,25 +920,25 @@ itself runs only if the FFE shift is not 31 in its decision cycle.
      - EQUALIZE
      - TRACK
    * - echo (0)
-     - 10, 12, 14, 16
-     - 16, 17, 18, 18
-     - 18, 18, 18, 18
+     - 11, 14, 16, 19
+     - 31, 21, 21, 21
+     - 21, 21, 21, 21
    * - NEXT (1)
-     - 10, 12, 14, 16
-     - 16, 17, 18, 18
-     - 18, 18, 18, 18
+     - 11, 14, 16, 19
+     - 31, 21, 21, 21
+     - 21, 21, 21, 21
    * - FEXT (2)
      - 31, 31, 31, 31
-     - 12, 14, 16, 18
-     - 18, 18, 18, 18
+     - 31, 17, 18, 19
+     - 20, 20, 20, 20
    * - FFE (3)
      - 31, 31, 31, 31
-     - 14, 16, 18, 20
-     - 20, 20, 20, 20
+     - 20, 19, 21, 23
+     - 23, 23, 24, 24
    * - DFE (4)
      - 31, 31, 31, 31
-     - 11, 13, 15, 17
-     - 17, 17, 17, 17
+     - 13, 14, 16, 17
+     - 17, 18, 18, 18
 
 Which classes run
 ~~~~~~~~~~~~~~~~~
@@ -1031,8 +1043,8 @@ Initialization
 
 INIT, entered in cycle I, writes zero to group g of every live echo, NEXT
 and FEXT chain at the end of cycle ``I + 4 + g`` for g from 0 to 7, and at the
-end of cycle I + 4 sets every live FFE to unity at the main tap (``2^15``
-with zero guard bits at tap ``FFE_PRE``) and zero elsewhere, clears the live
+end of cycle I + 4 sets every live FFE to ``FFE_INIT.VALUE`` of cycle I + 4
+at the main tap (tap ``FFE_PRE``, zero guard bits) and zero elsewhere, clears the live
 DFE and, in the THP build, the live precoder. No update is decided in INIT,
 and updates decided before it land by I + 2. The guard bits of every
 initialized coefficient are zero. The writes are made as scheduled even if
@@ -1117,7 +1129,9 @@ levels, so a gate there would only drop outer decisions, and decisions on a
 poor line are about as often early as late and carry no bias.
 
 The first beat after ``reset`` has no previous beat, so its z is undefined.
-The loop never takes it, because INIT comes first.
+The loop never takes it, because INIT comes first. Its eye is closed in
+EQUALIZE all the same if its own ``|d_p(n)|`` reaches the gate on a selected
+pair.
 
 Loop filter and phase accumulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1170,29 +1184,45 @@ codes per symbol, so a KI_SHIFT of 29 or less holds 100 ppm.
 Lock detector
 ~~~~~~~~~~~~~
 
-Lock is judged on a leaky average of z. The loop keeps the average S, with
-10 fraction bits (34 bits in the DFE build, 36 bits in the THP build), and
-the count C of decisions taken since the loop started. At the end of U a
-taken decision also updates them::
-
-    S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)        (leak 10)
-    C <- min(C + 1, SEC_TIMING_LOCK_WAIT)               (wait 4096)
-
-With A = S >>> 10, the average in the units of z, and W the
-``LOCK_CFG.WINDOW`` of cycle t, lock follows in every cycle t::
+Lock is judged on a leaky average of z and on the integral term. The loop
+keeps the average S, with 10 fraction bits (34 bits in the DFE build, 36 bits
+in the THP build), and the count C of decisions taken in a row with the
+average inside the window. With A = S >>> 10, the average in the units of z,
+W the ``LOCK_CFG.WINDOW`` of cycle t and T read as a signed 24-bit number,
+the window and the lock follow in every cycle t::
 
     X                = W if lock(t) = 0, and 2 * W if lock(t) = 1
-    lock(t + 1)      = run(t) and C(t) = 4096 and -X < A(t) < X
+    lock(t + 1)      = run(t) and C(t) = 4096 and -X < A(t) < X and -F < T(t) < F
     lock_lost(t + 1) = lock(t) and run(t) and not lock(t + 1)
+
+where F is ``SEC_TIMING_LOCK_FREQ`` (8192). At the end of U a taken decision
+also updates S and C, with A and X as they stand in U::
+
+    S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)        (leak 10)
+    C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if -X < A < X (wait 4096)
+    C <- 0                                 otherwise
 
 ``timing_lock`` carries lock and reads as ``STATUS.LOCK``. ``lock_lost`` is a
 one-cycle event, and ``IRQ_STATUS.LOCK_LOST`` reads 1 from the cycle after
 it. The wait keeps the empty average of a new acquisition from claiming lock,
 and the doubled window on the way out keeps detector noise from toggling the
 bit. Because C counts only decisions with an open eye in EQUALIZE, a slave
-whose equalizers have not opened the eye does not claim lock there. At the reset window of
-256 (one level squared) and the slope above, lock is taken with an average
-phase error below 0.2 code and kept below 0.4 code.
+whose equalizers have not opened the eye does not claim lock there. At the
+reset window of 256 (one level squared) and the slope above, lock is taken
+with an average phase error below 0.2 code and kept below 0.4 code.
+
+The other two terms keep a loop whose phase keeps turning from claiming lock,
+because such a loop can hold the average of z near zero. T is the phase step
+the loop adds every symbol, and F is 1/16 code per symbol, about 490 ppm, so
+a loop that follows 100 ppm (T near 1,678) meets it with room for the
+partner's own offset, and one that turns the phase by more never locks. A
+loop that slips symbols carries the average through the window edges, and
+every excursion restarts the wait. For example, at 2,000 ppm a loop that
+follows turns the phase by about 0.26 code per symbol, which T refuses, and
+one that slips keeps restarting the wait. A far end that moves faster than the loop can
+follow at all (several thousand ppm) spins the error so quickly that the
+average stays inside the window, and the loop can then claim lock. Such a
+line is caught by the MSE divergence count instead.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1293,6 +1323,22 @@ Responses
    * - command accepted under the allowance after ``reset_req`` rose
      - SLAVEERROR
      - none, reads return zero
+
+A ``START``, ``SWAP`` or ``CAPTURE`` answered OKAY counts as running from the
+cycle after it is judged, although ``START`` and ``CAPTURE`` act three cycles
+later and a ``START`` that meets a swap waits for its end. A later ``CMD``
+beat is judged as if that command were already running, so it cannot be
+answered OKAY and then dropped. For example, with two ``CAPTURE`` beats
+judged in cycles w and w + 1 (or w + 2, w + 3), the first starts a snapshot
+and the second answers SLAVEERROR. A ``SWAP`` judged one to three cycles after
+an accepted ``START`` or ``CAPTURE`` answers SLAVEERROR the same way, and so
+does a ``SWAP`` judged in the cycle a waiting ``START`` acts. A ``CAPTURE``
+judged right after an accepted ``SWAP`` meets ``SWAP_PENDING``, which is
+already high. ``HALT`` claims nothing. INIT that starts without a command
+counts as running from the cycle before it shows, so a ``SWAP`` judged in
+the first cycle after ``reset`` with ``CTRL.AUTO_START`` set, or in the cycle
+in which a restart that waited for a swap fires (to INIT or to IDLE),
+answers SLAVEERROR.
 
 A write burst answers SLAVEERROR if any of its beats does, and its other beats
 still take effect. A read burst carries the response of each beat with that
@@ -1772,42 +1818,42 @@ ignore writes.
      - 19:0
      - LEN
      - RW
-     - 18000
+     - 20000
      - symbols in each of CANCEL and QUIET
    * - 0x041
      - EQUALIZE_LEN
      - 19:0
      - LEN
      - RW
-     - 20000
+     - 14000
      - symbols in EQUALIZE
    * - 0x042
      - GEAR_LEN
      - 19:0
      - LEN
      - RW
-     - 08000
+     - 04000
      - symbols per step-size gear within a phase
    * - 0x043
      - CANCEL_CHECK
      - 4:0
      - SHIFT
      - RW
-     - 0F
+     - 07
      - CANCEL passes if residual power times 2^SHIFT is below raw power
    * - 0x044
      - MSE_EQ_THRESH
      - 23:0
      - THRESH
      - RW
-     - 000400
+     - 005000
      - EQUALIZE passes if MSE is below this (Q8.16)
    * - 0x045
      - MSE_DIV_THRESH
      - 23:0
      - THRESH
      - RW
-     - 004000
+     - 010000
      - divergence threshold (Q8.16)
    * - 0x046
      - DIV_COUNT
@@ -1837,6 +1883,20 @@ ignore writes.
      - RW
      - 1
      - hold the first precursor tap
+   * - 0x049
+     - FFE_INIT
+     - 17:0
+     - VALUE
+     - RW
+     - 01400
+     - main FFE tap written by INIT (Q3.15)
+   * - 0x04A
+     - FILT_CFG
+     - 3:0
+     - SHIFT
+     - RW
+     - 7
+     - FFE coefficient shift of the filtered canceller error
    * - 0x050
      - TIMING_CFG
      - 3:0
@@ -1971,6 +2031,11 @@ Where requests meet
      - SLAVEERROR, nothing changes
    * - capture request while a swap or capture runs
      - SLAVEERROR, nothing changes
+   * - swap request judged after an accepted ``START`` or ``CAPTURE``,
+       or capture request after an accepted ``CAPTURE``, that has not acted
+       yet
+     - SLAVEERROR, nothing changes, as if the earlier command were running
+       (see `Responses`_)
    * - capture and INIT
      - both run, and a snapshot taken while INIT writes its zeros holds
        old or zero values tap by tap, order free
@@ -1993,8 +2058,15 @@ Where requests meet
      - the burst completes and is answered
    * - ``reset_req`` and a new command in the same cycle
      - the command is taken under the allowance and answered SLAVEERROR
-   * - ``CTRL.RATE`` written
-     - takes effect at once; training, if running, restarts at INIT
+   * - ``CTRL.RATE`` write taken in cycle w
+     - takes effect at once, for the beats already in the pipeline too, and
+       training, if running, restarts at INIT. If a beat has T0 from
+       w - 1 - ``SEC_LAT_CYCLES`` to w + 4, decisions from
+       i - ``SEC_FFE_PRE`` - ``SEC_LAT_CYCLES`` - 1 to k + ``SEC_FLUSH`` are
+       undefined, where i is the first beat with ``T0(i) >= w - 1`` and k the
+       last beat with ``T0(k) <= w + 4``. Beats that keep the old cadence
+       after the write are off the new cadence, with the effects given in
+       `Clock, reset and cadence`_
    * - ``DELAY_p`` written in cycle w
      - decisions from i - 94 - ``SEC_FFE_PRE`` - ``SEC_LAT_CYCLES`` to
        i + ``SEC_FLUSH`` are undefined, where i is the first beat with
@@ -2153,9 +2225,10 @@ Adaptation, training and diagnostics talk over these signals:
    * - ``ffe_live_q``
      - sec_ffe
      - sec_adapt
-     - as held
-     - bits [23:16] of every live FFE coefficient, 4 x 32 x 8 bits, tap k of
-       pair p at ``[8 * (32 * p + k) +: 8]``
+     - t + 1
+     - ``Fq`` of every live FFE coefficient, from F and ``FILT_CFG.SHIFT`` as
+       they stand in cycle t, 4 x 32 x 8 bits, tap k of pair p at
+       ``[8 * (32 * p + k) +: 8]``
    * - ``train_state``, ``train_gear``
      - sec_train
      - sec_adapt, sec_top
@@ -2217,6 +2290,7 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe, sec_slicer, sec_txhist
      - I + 4
      - one-cycle pulse, live bank to its initial value at the end of it
+       (sec_ffe reads ``FFE_INIT.VALUE`` in the same cycle)
    * - ``cap_valid``, ``cap_index``
      - sec_adapt
      - sec_diag
@@ -2269,4 +2343,9 @@ with the shift presented in that cycle. ``ffe_init`` takes precedence over
 ``ffe_hold_en``, which takes precedence over an exchange, which takes
 precedence over an update. FFE tap k exchanges its banks at the end of cycle
 ``T0(M + SEC_FFE_PRE - 1 - k) + 6``.
+
+The write, update and INIT enables of sec_adapt come straight from control
+registers that ``reset`` clears. A write or update registered before
+``reset`` therefore still lands at the end of cycle r, and none lands in a
+later reset cycle. ``cap_valid`` is held low while ``reset`` is high.
 

@@ -324,22 +324,23 @@ module sec_adapt #(
   end
 
   // Outputs
-  // Nothing is written, updated or captured in a reset cycle, where the
-  // registers still hold what was decided before it.
-  assign echo_grp_wr_en    = echo_write & {PAIRS{~reset}};
-  assign next_grp_wr_en    = next_write & {PATHS{~reset}};
-  assign fext_grp_wr_en    = fext_write & {PATHS{~reset}};
-  assign ffe_upd_en        = ffe_enable & {PAIRS{~reset}};
-  assign dfe_upd_en        = dfe_enable & {PAIRS{~reset}};
+  // A write or update registered before reset still lands in the first reset
+  // cycle, as the coefficient storage is data and its enables come straight
+  // from reset registers. Only the capture is dropped there.
+  assign echo_grp_wr_en    = echo_write;
+  assign next_grp_wr_en    = next_write;
+  assign fext_grp_wr_en    = fext_write;
+  assign ffe_upd_en        = ffe_enable;
+  assign dfe_upd_en        = dfe_enable;
   assign cap_valid         = capture & ~reset;
   assign echo_grp_index    = cancel_index;
   assign next_grp_index    = cancel_index;
   assign next_grp_wr_index = echo_grp_wr_index;
   assign fext_grp_index    = fext_index;
   assign rgr_group         = cancel_index;
-  assign ffe_init          = init_pulse & ~reset;
-  assign dfe_init          = init_pulse & ~reset;
-  assign thp_init          = (THP != 0) && init_pulse && !reset;
+  assign ffe_init          = init_pulse;
+  assign dfe_init          = init_pulse;
+  assign thp_init          = (THP != 0) && init_pulse;
   assign ovf_cancel        = ovf_cancel_reg;
   assign ovf_fext          = ovf_fext_reg;
 

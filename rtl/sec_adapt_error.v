@@ -3,10 +3,12 @@
 
 // We keep the quantized slicer errors eq and the residual signs of one pair
 // and pick the sign that drives its echo and NEXT updates: the residual in
-// CANCEL, otherwise the slicer error, filtered by the live FFE taps when asked.
+// CANCEL, otherwise the slicer error, filtered by the FFE copies Fq when asked.
 // The filtered sum over 32 errors is a four-stage pipeline that starts one
 // cycle after the newest error arrives and ends two cycles after the
-// canceller decision cycle, when the group update needs the sign.
+// canceller decision cycle, when the group update needs the sign. The FFE
+// registers each copy, so the errors are picked in the cycle the copy is made
+// and multiplied with it one cycle later.
 module sec_adapt_error #(
     parameter FFE_TAPS = `SEC_FFE_TAPS,
     parameter FFE_PRE  = `SEC_FFE_PRE
@@ -40,7 +42,6 @@ module sec_adapt_error #(
   localparam LEAD = `SEC_EF_LEAD;
   localparam PROD_W = EQ_W + FQ_W;
   localparam QUAD_W = PROD_W + 2;
-  localparam HALF_W = PROD_W + 4;
   localparam TOTAL_W = PROD_W + 5;
   localparam QUADS = SLOTS / 4;
 
@@ -90,6 +91,19 @@ module sec_adapt_error #(
     if (res_valid) res_sign_reg <= {res_sign_reg[RES_DEPTH-2:0], res_negative};
   end
 
+  // Errors of the copy cycle
+  reg [SLOTS*EQ_W-1:0] pick_reg;
+  reg [SLOTS*EQ_W-1:0] pick_next;
+
+  always @* begin
+    pick_next = {(SLOTS * EQ_W) {1'b0}};
+    for (m = 0; m < FFE_TAPS; m = m + 1) begin
+      pick_next[m*EQ_W+:EQ_W] = eq_reg[(LEAD+FFE_PRE-m)*EQ_W+:EQ_W];
+    end
+  end
+
+  always @(posedge clk) pick_reg <= pick_next;
+
   // Products
   reg [SLOTS*PROD_W-1:0] prod_reg;
   reg [SLOTS*PROD_W-1:0] prod_next;
@@ -100,19 +114,33 @@ module sec_adapt_error #(
     prod_next = {(SLOTS * PROD_W) {1'b0}};
     for (m = 0; m < FFE_TAPS; m = m + 1) begin
       coef = ffe_q[m*FQ_W+:FQ_W];
-      error_at = eq_reg[(LEAD+FFE_PRE-m)*EQ_W+:EQ_W];
+      error_at = pick_reg[m*EQ_W+:EQ_W];
       prod_next[m*PROD_W+:PROD_W] = coef * error_at;
     end
   end
 
   always @(posedge clk) prod_reg <= prod_next;
 
-  // Sums of four, then of sixteen, then all
-  reg [ QUADS*QUAD_W-1:0] quad_reg;
-  reg [ QUADS*QUAD_W-1:0] quad_next;
-  reg [   2*HALF_W-1:0] half_reg;
-  reg [   2*HALF_W-1:0] half_next;
-  reg [   TOTAL_W-1:0] total;
+  // Sums of four, then all eight in one carry-save tree
+  reg [QUADS*QUAD_W-1:0] quad_reg;
+  reg [QUADS*QUAD_W-1:0] quad_next;
+  reg [     TOTAL_W-1:0] term      [0:QUADS-1];
+  reg [     TOTAL_W-1:0] save_sum  [      0:3];
+  reg [     TOTAL_W-1:0] save_carry[      0:3];
+  reg [     TOTAL_W-1:0] total;
+
+  // One row of full adders, three operands in, sum and carry out
+  function [2*TOTAL_W-1:0] compress;
+    input [TOTAL_W-1:0] first;
+    input [TOTAL_W-1:0] second;
+    input [TOTAL_W-1:0] third;
+    reg [TOTAL_W-2:0] carry;
+    begin
+      carry = (first[TOTAL_W-2:0] & second[TOTAL_W-2:0]) | (first[TOTAL_W-2:0] & third[TOTAL_W-2:0]) |
+          (second[TOTAL_W-2:0] & third[TOTAL_W-2:0]);
+      compress = {carry, 1'b0, first ^ second ^ third};
+    end
+  endfunction
 
   always @* begin
     for (m = 0; m < QUADS; m = m + 1) begin
@@ -123,22 +151,21 @@ module sec_adapt_error #(
           {{2{prod_reg[(4*m+4)*PROD_W-1]}}, prod_reg[(4*m+3)*PROD_W+:PROD_W]};
     end
 
-    for (m = 0; m < 2; m = m + 1) begin
-      half_next[m*HALF_W+:HALF_W] =
-          {{2{quad_reg[(4*m+1)*QUAD_W-1]}}, quad_reg[4*m*QUAD_W+:QUAD_W]} +
-          {{2{quad_reg[(4*m+2)*QUAD_W-1]}}, quad_reg[(4*m+1)*QUAD_W+:QUAD_W]} +
-          {{2{quad_reg[(4*m+3)*QUAD_W-1]}}, quad_reg[(4*m+2)*QUAD_W+:QUAD_W]} +
-          {{2{quad_reg[(4*m+4)*QUAD_W-1]}}, quad_reg[(4*m+3)*QUAD_W+:QUAD_W]};
+    for (m = 0; m < QUADS; m = m + 1) begin
+      term[m] = {{(TOTAL_W - QUAD_W) {quad_reg[(m+1)*QUAD_W-1]}}, quad_reg[m*QUAD_W+:QUAD_W]};
     end
 
-    total = {half_reg[HALF_W-1], half_reg[0+:HALF_W]} +
-        {half_reg[2*HALF_W-1], half_reg[HALF_W+:HALF_W]};
+    // Eight terms to six, four, three and two, then a single carry chain
+    {save_carry[0], save_sum[0]} = compress(term[0], term[1], term[2]);
+    {save_carry[1], save_sum[1]} = compress(term[3], term[4], term[5]);
+    {save_carry[2], save_sum[2]} = compress(save_sum[0], save_carry[0], save_sum[1]);
+    {save_carry[3], save_sum[3]} = compress(save_carry[1], term[6], term[7]);
+    {save_carry[0], save_sum[0]} = compress(save_sum[2], save_carry[2], save_sum[3]);
+    {save_carry[1], save_sum[1]} = compress(save_sum[0], save_carry[0], save_carry[3]);
+    total = save_sum[1] + save_carry[1];
   end
 
-  always @(posedge clk) begin
-    quad_reg <= quad_next;
-    half_reg <= half_next;
-  end
+  always @(posedge clk) quad_reg <= quad_next;
 
   // Plain and residual signs ride along with the sum
   reg [2:0] plain_sign_reg;

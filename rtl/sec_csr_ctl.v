@@ -1,7 +1,8 @@
 // Command register and swap sequencer. A CMD beat is judged in the cycle w it
 // enters the transport pipeline, which is the cycle it is taken unless it was
 // held behind earlier reads. The swap is timed from w, and a command that
-// conflicts with a running swap, INIT or capture is refused there. START,
+// conflicts with a running swap, INIT or capture is refused there, counting
+// an accepted START or CAPTURE as running before it has acted. START,
 // HALT and CAPTURE pulse in w + 3, in step with ordinary register writes, and
 // a START that meets a swap waits for its end.
 
@@ -23,6 +24,7 @@ module sec_csr_ctl #(
     output wire       probe_error,
 
     input wire init_busy,
+    input wire init_due,
     input wire capture_busy,
 
     output wire       swap_mark,
@@ -92,8 +94,12 @@ module sec_csr_ctl #(
   wire capture_claim = |capture_pipe_reg | capture_reg | capture_after_reg;
 
   wire several = (field_start + field_halt + field_swap + field_capture) > 2'd1;
+
+  // A restart that waited for a swap's end, or AUTO_START in the first cycle
+  // after reset, shows INIT in the next cycle without a command, so a SWAP
+  // judged in that cycle would run beside the initialization
   wire swap_refused = field_swap &&
-      (field_class == 2'd0 || pending_reg || init_busy || capture_busy || start_claim ||
+      (field_class == 2'd0 || pending_reg || init_busy || init_due || capture_busy || start_claim ||
        capture_claim);
   wire capture_refused = field_capture && (pending_reg || capture_busy || capture_claim);
 

@@ -79,6 +79,8 @@ module sec_csr_regs #(
     output wire [                         3:0] cfg_mse_leak,
     output wire [             `SEC_COEF_W-1:0] cfg_ffe_hold,
     output wire                                cfg_ffe_hold_en,
+    output wire [             `SEC_COEF_W-1:0] cfg_ffe_init,
+    output wire [       `SEC_FILT_SHIFT_W-1:0] cfg_filt_shift,
     output wire [              `SEC_PAIRS-1:0] cfg_timing_pairs,
     output wire [                         4:0] cfg_kp_shift,
     output wire [                         4:0] cfg_ki_shift,
@@ -122,7 +124,9 @@ module sec_csr_regs #(
   localparam SLOT_PHASE_CFG = 21;
   localparam SLOT_LOCK_CFG = 22;
   localparam SLOT_CAPTURE_CFG = 23;
-  localparam SLOT_STEP0 = 24;
+  localparam SLOT_FFE_INIT = 24;
+  localparam SLOT_FILT_CFG = 25;
+  localparam SLOT_STEP0 = 26;
   localparam SLOTS = SLOT_STEP0 + STEPS;
   localparam SLOT_W = 6;
   localparam [SLOT_W-1:0] NO_SLOT = {SLOT_W{1'b1}};
@@ -146,6 +150,8 @@ module sec_csr_regs #(
         `SEC_REG_DIV_COUNT:    slot_of = SLOT_DIV_COUNT;
         `SEC_REG_MSE_CFG:      slot_of = SLOT_MSE_CFG;
         `SEC_REG_FFE_HOLD:     slot_of = SLOT_FFE_HOLD;
+        `SEC_REG_FFE_INIT:     slot_of = SLOT_FFE_INIT;
+        `SEC_REG_FILT_CFG:     slot_of = SLOT_FILT_CFG;
         `SEC_REG_TIMING_CFG:   slot_of = SLOT_TIMING_CFG;
         `SEC_REG_PHASE_CFG:    slot_of = SLOT_PHASE_CFG;
         `SEC_REG_LOCK_CFG:     slot_of = SLOT_LOCK_CFG;
@@ -190,15 +196,17 @@ module sec_csr_regs #(
       if (number == SLOT_CTRL) slot_reset = `SEC_CTRL_RESET;
       if (number >= SLOT_TRIM0 && number < SLOT_TRIM0 + PAIRS) slot_reset = 32'h0400_0000;
       if (number == SLOT_CLIP_CFG) slot_reset = 32'h0100_01FF;
-      if (number == SLOT_CANCEL_LEN) slot_reset = 32'h0001_8000;
-      if (number == SLOT_EQUALIZE_LEN) slot_reset = 32'h0002_0000;
-      if (number == SLOT_GEAR_LEN) slot_reset = 32'h0000_8000;
-      if (number == SLOT_CANCEL_CHECK) slot_reset = 32'h0000_000F;
-      if (number == SLOT_MSE_EQ) slot_reset = 32'h0000_0400;
-      if (number == SLOT_MSE_DIV) slot_reset = 32'h0000_4000;
-      if (number == SLOT_DIV_COUNT) slot_reset = 32'h0000_1000;
-      if (number == SLOT_MSE_CFG) slot_reset = 32'h0000_000A;
+      if (number == SLOT_CANCEL_LEN) slot_reset = `SEC_CANCEL_LEN_RESET;
+      if (number == SLOT_EQUALIZE_LEN) slot_reset = `SEC_EQUALIZE_LEN_RESET;
+      if (number == SLOT_GEAR_LEN) slot_reset = `SEC_GEAR_LEN_RESET;
+      if (number == SLOT_CANCEL_CHECK) slot_reset = `SEC_CANCEL_CHECK_RESET;
+      if (number == SLOT_MSE_EQ) slot_reset = `SEC_MSE_EQ_RESET;
+      if (number == SLOT_MSE_DIV) slot_reset = `SEC_MSE_DIV_RESET;
+      if (number == SLOT_DIV_COUNT) slot_reset = `SEC_DIV_COUNT_RESET;
+      if (number == SLOT_MSE_CFG) slot_reset = `SEC_MSE_CFG_RESET;
       if (number == SLOT_FFE_HOLD) slot_reset = 32'h8000_0000;
+      if (number == SLOT_FFE_INIT) slot_reset = `SEC_FFE_INIT_RESET;
+      if (number == SLOT_FILT_CFG) slot_reset = `SEC_FILT_CFG_RESET;
       if (number == SLOT_TIMING_CFG) slot_reset = 32'h0010_080F;
       if (number == SLOT_LOCK_CFG) slot_reset = 32'h0000_0100;
       if (number == SLOT_CAPTURE_CFG) slot_reset = 32'h0140_0000;
@@ -222,6 +230,8 @@ module sec_csr_regs #(
       if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV) slot_mask = 32'h00FF_FFFF;
       if (number == SLOT_MSE_CFG) slot_mask = 32'h0000_000F;
       if (number == SLOT_FFE_HOLD) slot_mask = 32'h8003_FFFF;
+      if (number == SLOT_FFE_INIT) slot_mask = 32'h0003_FFFF;
+      if (number == SLOT_FILT_CFG) slot_mask = 32'h0000_000F;
       if (number == SLOT_TIMING_CFG) slot_mask = 32'h001F_1F0F;
       if (number == SLOT_PHASE_CFG) slot_mask = 32'h0000_007F;
       if (number == SLOT_LOCK_CFG) slot_mask = 32'h0000_FFFF;
@@ -404,6 +414,8 @@ module sec_csr_regs #(
   assign cfg_mse_leak = rw_reg[SLOT_MSE_CFG][3:0];
   assign cfg_ffe_hold = rw_reg[SLOT_FFE_HOLD][`SEC_COEF_W-1:0];
   assign cfg_ffe_hold_en = rw_reg[SLOT_FFE_HOLD][31];
+  assign cfg_ffe_init = rw_reg[SLOT_FFE_INIT][`SEC_COEF_W-1:0];
+  assign cfg_filt_shift = rw_reg[SLOT_FILT_CFG][`SEC_FILT_SHIFT_W-1:0];
   assign cfg_timing_pairs = rw_reg[SLOT_TIMING_CFG][PAIRS-1:0];
   assign cfg_kp_shift = rw_reg[SLOT_TIMING_CFG][12:8];
   assign cfg_ki_shift = rw_reg[SLOT_TIMING_CFG][20:16];

@@ -100,6 +100,7 @@
 `define SEC_ERRQ_W           8
 `define SEC_ERRQ_SHIFT       4
 `define SEC_FFEQ_W           8
+`define SEC_FILT_SHIFT_W     4
 `define SEC_EF_TAPS          32
 `define SEC_EF_LEAD          23
 `define SEC_FB_DECIDE        12
@@ -111,28 +112,41 @@
 
 // Monitors
 `define SEC_MSE_W            24
+`define SEC_MON_FRAC         8
 `define SEC_SNR_W            16
 `define SEC_MSE_LAND         15
 `define SEC_CANCEL_MON_LAND  8
 `define SEC_SNR_BASE         4939
 `define SEC_SNR_SLOPE        771
 
+// Reset values of the start-up and adaptation registers
+`define SEC_CANCEL_LEN_RESET 32'h0002_0000
+`define SEC_EQUALIZE_LEN_RESET 32'h0001_4000
+`define SEC_GEAR_LEN_RESET   32'h0000_4000
+`define SEC_CANCEL_CHECK_RESET 32'h0000_0007
+`define SEC_MSE_EQ_RESET     32'h0000_5000
+`define SEC_MSE_DIV_RESET    32'h0001_0000
+`define SEC_DIV_COUNT_RESET  32'h0000_1000
+`define SEC_MSE_CFG_RESET    32'h0000_000A
+`define SEC_FFE_INIT_RESET   32'h0000_1400
+`define SEC_FILT_CFG_RESET   32'h0000_0007
+
 // Step table reset values, STEP_c_h at index 3c + h
-`define SEC_STEP_RESET_0     32'h100E_0C0A
-`define SEC_STEP_RESET_1     32'h1212_1110
-`define SEC_STEP_RESET_2     32'h1212_1212
-`define SEC_STEP_RESET_3     32'h100E_0C0A
-`define SEC_STEP_RESET_4     32'h1212_1110
-`define SEC_STEP_RESET_5     32'h1212_1212
+`define SEC_STEP_RESET_0     32'h1310_0E0B
+`define SEC_STEP_RESET_1     32'h1515_151F
+`define SEC_STEP_RESET_2     32'h1515_1515
+`define SEC_STEP_RESET_3     32'h1310_0E0B
+`define SEC_STEP_RESET_4     32'h1515_151F
+`define SEC_STEP_RESET_5     32'h1515_1515
 `define SEC_STEP_RESET_6     32'h1F1F_1F1F
-`define SEC_STEP_RESET_7     32'h1210_0E0C
-`define SEC_STEP_RESET_8     32'h1212_1212
+`define SEC_STEP_RESET_7     32'h1312_111F
+`define SEC_STEP_RESET_8     32'h1414_1414
 `define SEC_STEP_RESET_9     32'h1F1F_1F1F
-`define SEC_STEP_RESET_10    32'h1412_100E
-`define SEC_STEP_RESET_11    32'h1414_1414
+`define SEC_STEP_RESET_10    32'h1715_1314
+`define SEC_STEP_RESET_11    32'h1818_1717
 `define SEC_STEP_RESET_12    32'h1F1F_1F1F
-`define SEC_STEP_RESET_13    32'h110F_0D0B
-`define SEC_STEP_RESET_14    32'h1111_1111
+`define SEC_STEP_RESET_13    32'h1110_0E0D
+`define SEC_STEP_RESET_14    32'h1212_1211
 
 // Swap classes
 `define SEC_SWAP_RX          2'd1
@@ -186,6 +200,8 @@
 `define SEC_REG_DIV_COUNT    14'h046
 `define SEC_REG_MSE_CFG      14'h047
 `define SEC_REG_FFE_HOLD     14'h048
+`define SEC_REG_FFE_INIT     14'h049
+`define SEC_REG_FILT_CFG     14'h04A
 `define SEC_REG_TIMING_CFG   14'h050
 `define SEC_REG_PHASE_CFG    14'h051
 `define SEC_REG_LOCK_CFG     14'h052
@@ -268,5 +284,6 @@
 `define SEC_TIMING_LOCK_LEAK 10
 `define SEC_TIMING_LOCK_WAIT 4096
 `define SEC_TIMING_GATE      512
+`define SEC_TIMING_LOCK_FREQ 8192
 
 `endif

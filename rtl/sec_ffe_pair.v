@@ -13,30 +13,32 @@ module sec_ffe_pair #(
     parameter PRE   = `SEC_FFE_PRE,
     parameter TAP_W = 5
 ) (
-    input  wire                        clk,
-    input  wire                        res_valid,
-    input  wire [      `SEC_RES_W-1:0] res_data,
-    input  wire                        bcast_valid,
-    input  wire                        prod_valid,
-    input  wire                        hist_valid,
-    input  wire [            TAPS-1:0] exchange,
-    input  wire                        upd_en,
-    input  wire                        upd_negative,
-    input  wire [                 4:0] upd_shift,
-    input  wire                        hold_en,
-    input  wire [     `SEC_COEF_W-1:0] hold_value,
-    input  wire                        init_en,
-    input  wire                        wr_en,
-    input  wire [           TAP_W-1:0] wr_tap,
-    input  wire [     `SEC_COEF_W-1:0] wr_data,
-    input  wire [                 2:0] wr_mask,
-    input  wire                        rd_bank,
-    input  wire [           TAP_W-1:0] rd_tap,
-    output wire [     `SEC_COEF_W-1:0] rd_data,
-    output wire [  `SEC_FFE_OUT_W-1:0] out_data,
-    output wire [TAPS*`SEC_FFEQ_W-1:0] live_q,
-    output wire                        out_sat,
-    output wire                        upd_sat
+    input  wire                         clk,
+    input  wire                         res_valid,
+    input  wire [       `SEC_RES_W-1:0] res_data,
+    input  wire                         bcast_valid,
+    input  wire                         prod_valid,
+    input  wire                         hist_valid,
+    input  wire [             TAPS-1:0] exchange,
+    input  wire                         upd_en,
+    input  wire                         upd_negative,
+    input  wire [                  4:0] upd_shift,
+    input  wire                         hold_en,
+    input  wire [      `SEC_COEF_W-1:0] hold_value,
+    input  wire                         init_en,
+    input  wire [      `SEC_COEF_W-1:0] init_value,
+    input  wire [`SEC_FILT_SHIFT_W-1:0] filt_shift,
+    input  wire                         wr_en,
+    input  wire [            TAP_W-1:0] wr_tap,
+    input  wire [      `SEC_COEF_W-1:0] wr_data,
+    input  wire [                  2:0] wr_mask,
+    input  wire                         rd_bank,
+    input  wire [            TAP_W-1:0] rd_tap,
+    output wire [      `SEC_COEF_W-1:0] rd_data,
+    output wire [   `SEC_FFE_OUT_W-1:0] out_data,
+    output wire [ TAPS*`SEC_FFEQ_W-1:0] live_q,
+    output wire                         out_sat,
+    output wire                         upd_sat
 );
 
   localparam COEF_W = `SEC_COEF_W;
@@ -62,7 +64,10 @@ module sec_ffe_pair #(
   localparam STEP_W = LIVE_W + 2;
   localparam UPD_W = STEP_W + 1;
 
-  localparam [LIVE_W-1:0] UNITY = 1 << (`SEC_FFE_COEF_FRAC + GUARD_W);
+  localparam FILT_W = `SEC_FILT_SHIFT_W;
+  localparam ROUND_W = COEF_W + 1;
+  localparam [Q_W-1:0] Q_MAX = {1'b0, {(Q_W - 1) {1'b1}}};
+  localparam [Q_W-1:0] Q_MIN = {1'b1, {(Q_W - 1) {1'b0}}};
 
   // Rounding constant sits at the far end of the chain
   localparam [SUM_W-1:0] ROUND = {{(SUM_W - SHIFT) {1'b0}}, 1'b1, {(SHIFT - 1) {1'b0}}};
@@ -70,36 +75,40 @@ module sec_ffe_pair #(
   localparam HIST_DELAY = 7;
 
   // Broadcast copies
-  (* keep = "true" *)reg     [            RES_W-1:0] bcast_reg    [    0:COPIES-1];
-  reg     [            RES_W-1:0] bcast_next   [    0:COPIES-1];
+  (* keep = "true" *) reg [RES_W-1:0] bcast_reg[0:COPIES-1];
+  reg [RES_W-1:0] bcast_next[0:COPIES-1];
 
   // Step forming, delay line and step history
-  wire    [           WIDE_W-1:0] step_wide;
-  reg                             step_clamp;
-  reg     [           STEP_W-1:0] step_formed;
-  reg     [           STEP_W-1:0] delay_reg    [0:HIST_DELAY-1];
-  reg     [           STEP_W-1:0] delay_next   [0:HIST_DELAY-1];
-  reg     [           STEP_W-1:0] hist_reg     [      0:TAPS-2];
-  reg     [           STEP_W-1:0] hist_next    [      0:TAPS-2];
+  wire [WIDE_W-1:0] step_wide;
+  reg step_clamp;
+  reg [STEP_W-1:0] step_formed;
+  reg [STEP_W-1:0] delay_reg[0:HIST_DELAY-1];
+  reg [STEP_W-1:0] delay_next[0:HIST_DELAY-1];
+  reg [STEP_W-1:0] hist_reg[0:TAPS-2];
+  reg [STEP_W-1:0] hist_next[0:TAPS-2];
 
   // Chain and output
-  wire    [            SUM_W-1:0] chain_bus    [        1:TAPS];
-  reg     [            OUT_W-1:0] out_reg;
-  reg     [            OUT_W-1:0] out_next;
-  reg                             out_sat_reg;
-  reg                             out_sat_next;
-  reg                             upd_sat_reg;
-  reg                             upd_sat_next;
-  reg     [           COEF_W-1:0] rd_reg;
-  reg     [           COEF_W-1:0] rd_next;
+  wire [SUM_W-1:0] chain_bus[1:TAPS];
+  reg [OUT_W-1:0] out_reg;
+  reg [OUT_W-1:0] out_next;
+  reg out_sat_reg;
+  reg out_sat_next;
+  reg upd_sat_reg;
+  reg upd_sat_next;
+  reg [COEF_W-1:0] rd_reg;
+  reg [COEF_W-1:0] rd_next;
 
-  wire    [           PROD_W-1:0] newest_prod;
-  wire    [             TAPS-1:0] tap_sat;
-  wire    [READ_SLOTS*COEF_W-1:0] live_flat;
-  wire    [READ_SLOTS*COEF_W-1:0] shadow_flat;
+  wire [PROD_W-1:0] newest_prod;
+  wire [TAPS-1:0] tap_sat;
+  wire [READ_SLOTS*COEF_W-1:0] live_flat;
+  wire [READ_SLOTS*COEF_W-1:0] shadow_flat;
 
-  integer                         i;
-  integer                         j;
+  integer i;
+  integer j;
+
+  // Rounding half of the filtered-error copy, 0 for a shift of 0
+  wire    [          ROUND_W-1:0] filt_half = (filt_shift == {FILT_W{1'b0}}) ? {ROUND_W{1'b0}} :
+      ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (filt_shift - 1'b1));
 
   // Step of the broadcast residual
   assign step_wide = $signed({bcast_reg[0], {ALIGN{1'b0}}}) >>> upd_shift;
@@ -150,18 +159,22 @@ module sec_ffe_pair #(
   genvar k;
   generate
     for (k = 0; k < TAPS; k = k + 1) begin : g_tap
-      reg  [LIVE_W-1:0] live_reg;
-      reg  [LIVE_W-1:0] live_next;
-      reg  [COEF_W-1:0] shadow_reg;
-      reg  [COEF_W-1:0] shadow_next;
-      reg  [PROD_W-1:0] prod_reg;
-      reg  [PROD_W-1:0] prod_next;
-      reg               sat;
+      reg  [ LIVE_W-1:0] live_reg;
+      reg  [ LIVE_W-1:0] live_next;
+      reg  [ COEF_W-1:0] shadow_reg;
+      reg  [ COEF_W-1:0] shadow_next;
+      reg  [ PROD_W-1:0] prod_reg;
+      reg  [ PROD_W-1:0] prod_next;
+      reg                sat;
+      reg  [    Q_W-1:0] filt_q_reg;
+      reg  [    Q_W-1:0] filt_q_next;
+      wire [ROUND_W-1:0] filt_sum;
+      wire [ROUND_W-1:0] filt_shifted;
 
-      wire [STEP_W-1:0] step;
-      wire [ UPD_W-1:0] base;
-      wire [ UPD_W-1:0] partial;
-      wire [ UPD_W-1:0] sum;
+      wire [ STEP_W-1:0] step;
+      wire [  UPD_W-1:0] base;
+      wire [  UPD_W-1:0] partial;
+      wire [  UPD_W-1:0] sum;
 
       if (k == 0) begin : g_newest
         assign step        = delay_reg[HIST_DELAY-1];
@@ -180,7 +193,7 @@ module sec_ffe_pair #(
             (sum[UPD_W-1:LIVE_W-1] != {(UPD_W - LIVE_W + 1) {1'b1}});
 
         if (init_en) begin
-          live_next = (k == PRE) ? UNITY : {LIVE_W{1'b0}};
+          live_next = (k == PRE) ? {init_value, {GUARD_W{1'b0}}} : {LIVE_W{1'b0}};
         end else if (hold_en && (k == PRE - 1)) begin
           live_next = {hold_value, {GUARD_W{1'b0}}};
         end else if (exchange[k]) begin
@@ -210,11 +223,26 @@ module sec_ffe_pair #(
         end
       end
 
+      // Filtered-error copy
+      // We register the rounded, saturated copy so the 128 shifters of the FFE
+      // sit on a path of their own. The copy of cycle t is read in t + 1.
+      assign filt_sum = {live_reg[LIVE_W-1], live_reg[LIVE_W-1:GUARD_W]} + filt_half;
+      assign filt_shifted = $signed(filt_sum) >>> filt_shift;
+
+      always @* begin
+        if ((filt_shifted[ROUND_W-1:Q_W-1] == {(ROUND_W - Q_W + 1) {1'b0}}) ||
+            (filt_shifted[ROUND_W-1:Q_W-1] == {(ROUND_W - Q_W + 1) {1'b1}}))
+          filt_q_next = filt_shifted[Q_W-1:0];
+        else if (filt_shifted[ROUND_W-1]) filt_q_next = Q_MIN;
+        else filt_q_next = Q_MAX;
+      end
+
       // Coefficient storage is never reset
       always @(posedge clk) begin
         live_reg   <= live_next;
         shadow_reg <= shadow_next;
         prod_reg   <= prod_next;
+        filt_q_reg <= filt_q_next;
       end
 
       if (k > 0) begin : g_chain
@@ -237,7 +265,7 @@ module sec_ffe_pair #(
 
       assign tap_sat[k] = upd_en && sat && !init_en && !(hold_en && (k == PRE - 1)) && !exchange[k];
       assign live_flat[k*COEF_W+:COEF_W] = live_reg[LIVE_W-1:GUARD_W];
-      assign live_q[k*Q_W+:Q_W] = live_reg[LIVE_W-1-:Q_W];
+      assign live_q[k*Q_W+:Q_W] = filt_q_reg;
       assign shadow_flat[k*COEF_W+:COEF_W] = shadow_reg;
     end
 

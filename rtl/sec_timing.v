@@ -3,8 +3,10 @@
 // proportional and integral filter turns the sum over the selected pairs into
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
 // phase_code. In EQUALIZE a beat is taken only while the eye is open, with
-// every selected pair within two levels of its decisions, and a leaky average
-// of the detector inside LOCK_CFG.WINDOW gives lock.
+// every selected pair within two levels of its decisions. Lock needs a leaky
+// average of the detector that stayed inside LOCK_CFG.WINDOW for the whole
+// wait and an integral term below the frequency limit, so a loop whose phase
+// keeps turning cannot claim it.
 
 `include "sec_defs.vh"
 
@@ -52,6 +54,7 @@ module sec_timing #(
   localparam WINDOW_W = `SEC_TIMING_WINDOW_W;
   localparam COUNT_W = 13;
   localparam [COUNT_W-1:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
+  localparam signed [ACC_W-1:0] FREQ_LIMIT = `SEC_TIMING_LOCK_FREQ;
   localparam signed [DIFF_W-1:0] LEVEL_BIAS = 15 * 256;
   localparam signed [DIFF_W-1:0] GATE = `SEC_TIMING_GATE;
 
@@ -226,6 +229,18 @@ module sec_timing #(
   reg lock_reg;
   reg lost_reg;
 
+  // The window doubles while locked, so noise at its edge does not toggle lock
+  wire signed [Z_W-1:0] average_level = average_reg[AVG_W-1:LEAK];
+  wire [WINDOW_W:0] window = lock_reg ? {cfg_lock_window, 1'b0} : {1'b0, cfg_lock_window};
+  wire signed [Z_W-1:0] window_high = {{(Z_W - WINDOW_W - 1) {1'b0}}, window};
+  wire in_window = (average_level < window_high) && (average_level > -window_high);
+
+  // A phase that turns steadily can hold the average near zero, but its
+  // integral term, the phase step per symbol, stays large
+  wire signed [ACC_W-1:0] frequency = integral_reg;
+  wire steady = (frequency < FREQ_LIMIT) && (frequency > -FREQ_LIMIT);
+
+  // Decisions taken in a row with the average inside the window
   wire settled = (count_reg == LOCK_WAIT);
   wire [AVG_W-1:0] average_leak = $signed(average_reg) >>> LEAK;
 
@@ -237,16 +252,12 @@ module sec_timing #(
       count_next   = {COUNT_W{1'b0}};
     end else if (take) begin
       average_next = average_reg + {{LEAK{loop_input_reg[Z_W-1]}}, loop_input_reg} - average_leak;
-      if (!settled) count_next = count_reg + 1'b1;
+      if (!in_window) count_next = {COUNT_W{1'b0}};
+      else if (!settled) count_next = count_reg + 1'b1;
     end
   end
 
-  // The window doubles while locked, so noise at its edge does not toggle lock
-  wire signed [Z_W-1:0] average_level = average_reg[AVG_W-1:LEAK];
-  wire [WINDOW_W:0] window = lock_reg ? {cfg_lock_window, 1'b0} : {1'b0, cfg_lock_window};
-  wire signed [Z_W-1:0] window_high = {{(Z_W - WINDOW_W - 1) {1'b0}}, window};
-  wire in_window = (average_level < window_high) && (average_level > -window_high);
-  wire lock_next = run && settled && in_window;
+  wire lock_next = run && settled && in_window && steady;
 
   always @(posedge clk) begin
     if (reset) begin

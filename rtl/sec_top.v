@@ -100,6 +100,8 @@ module sec_top #(
   wire [                                3:0] cfg_mse_leak;
   wire [                    `SEC_COEF_W-1:0] cfg_ffe_hold;
   wire                                       cfg_ffe_hold_en;
+  wire [                    `SEC_COEF_W-1:0] cfg_ffe_init;
+  wire [              `SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
   wire [                                3:0] cfg_timing_pairs;
   wire [                                4:0] cfg_kp_shift;
   wire [                                4:0] cfg_ki_shift;
@@ -170,6 +172,7 @@ module sec_top #(
   // Training
   wire [                    `SEC_GEAR_W-1:0] train_gear;
   wire                                       init_busy;
+  wire                                       init_due;
   wire                                       init_start;
   wire                                       train_fail;
   wire                                       diverge;
@@ -290,6 +293,8 @@ module sec_top #(
       .cfg_mse_leak           (cfg_mse_leak),
       .cfg_ffe_hold           (cfg_ffe_hold),
       .cfg_ffe_hold_en        (cfg_ffe_hold_en),
+      .cfg_ffe_init           (cfg_ffe_init),
+      .cfg_filt_shift         (cfg_filt_shift),
       .cfg_timing_pairs       (cfg_timing_pairs),
       .cfg_kp_shift           (cfg_kp_shift),
       .cfg_ki_shift           (cfg_ki_shift),
@@ -304,6 +309,7 @@ module sec_top #(
       .cmd_capture            (cmd_capture),
       .mm_drain               (mm_drain),
       .init_busy              (init_busy),
+      .init_due               (init_due),
       .capture_busy           (capture_busy),
       .timing_lock            (timing_lock),
       .adapt_frozen           (adapt_frozen),
@@ -474,6 +480,8 @@ module sec_top #(
       .hold_en      (ffe_hold_en),
       .hold_value   (cfg_ffe_hold),
       .init_en      (ffe_init),
+      .init_value   (cfg_ffe_init),
+      .filt_shift   (cfg_filt_shift),
       .coef_rd_data (ffe_rd_data),
       .res_valid    (res_valid),
       .res_data     (res_data),
@@ -580,6 +588,7 @@ module sec_top #(
       .train_state     (train_state),
       .train_gear      (train_gear),
       .init_busy       (init_busy),
+      .init_due        (init_due),
       .init_start      (init_start),
       .train_fail      (train_fail),
       .diverge         (diverge),

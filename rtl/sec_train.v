@@ -41,6 +41,7 @@ module sec_train #(
     output wire [         `SEC_STATE_W-1:0] train_state,
     output wire [          `SEC_GEAR_W-1:0] train_gear,
     output wire                             init_busy,
+    output wire                             init_due,
     output wire                             init_start,
     output wire                             train_fail,
     output wire                             diverge,
@@ -56,7 +57,7 @@ module sec_train #(
   localparam MSE_W = `SEC_MSE_W;
   localparam SNR_W = `SEC_SNR_W;
   localparam LEN_W = 20;
-  localparam POWER_W = 31;
+  localparam POWER_W = 31 + `SEC_MON_FRAC;
   localparam SHIFT_W = 5;
 
   // The beat position saturates above three times the longest GEAR_LEN, so
@@ -301,6 +302,7 @@ module sec_train #(
   assign train_state = state_reg;
   assign train_gear  = gear_reg;
   assign init_busy   = init_busy_reg;
+  assign init_due    = deferred_reg || (after_reset_reg && cfg_auto_start);
   assign init_start  = init_start_reg;
   assign train_fail  = fail_reg;
   assign diverge     = diverge_reg;

@@ -1,7 +1,8 @@
 // Monitors of one pair: the leaky averages of raw sample power and residual
 // power taken in CANCEL, and of squared slicer error (the MSE), each landing
-// three cycles after its input. The MSE also drives the divergence run count
-// and the SNR, which follows it by two cycles through a log2 table.
+// three cycles after its input. Every average keeps 8 fraction bits below the
+// square's LSB, and the MSE drops them. The MSE also drives the divergence run
+// count and the SNR, which follows it by two cycles through a log2 table.
 
 `include "sec_defs.vh"
 
@@ -22,8 +23,8 @@ module sec_train_monitor (
     input wire [ `SEC_ERR_W-1:0] slc_error,
     input wire                   in_track,
 
-    output wire [          30:0] raw_power,
-    output wire [          30:0] res_power,
+    output wire [          38:0] raw_power,
+    output wire [          38:0] res_power,
     output wire [`SEC_MSE_W-1:0] mse,
     output wire [`SEC_SNR_W-1:0] snr,
     output wire                  diverged
@@ -34,7 +35,9 @@ module sec_train_monitor (
   localparam ERR_W = `SEC_ERR_W;
   localparam MSE_W = `SEC_MSE_W;
   localparam SNR_W = `SEC_SNR_W;
-  localparam POWER_W = 31;
+  localparam SQUARE_W = 31;
+  localparam FRAC_BITS = `SEC_MON_FRAC;
+  localparam POWER_W = SQUARE_W + FRAC_BITS;
   localparam LEAK_W = 4;
   localparam LOW_W = (1 << LEAK_W) - 1;
   localparam COUNT_W = 20;
@@ -43,16 +46,16 @@ module sec_train_monitor (
   localparam LOG_W = 8;
   localparam G_W = LEAD_W + 1 + LOG_W;
   localparam PROD_W = G_W + 11;
-  localparam [POWER_W-1:0] MSE_MAX = (1 << MSE_W) - 1;
+  localparam [POWER_W-FRAC_BITS-1:0] MSE_MAX = (1 << MSE_W) - 1;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam signed [PROD_W-1:0] SNR_BASE = `SEC_SNR_BASE;
   localparam signed [11:0] SNR_SLOPE = `SEC_SNR_SLOPE;
   localparam [LEAD_W:0] LEAD_BIAS = 6'd16;
 
-  // One leaky step, A + ((x - A) >>> leak). The shift is taken apart as
-  // (x >> leak) - (A >> leak) less a borrow out of the low bits, which is
-  // exact for non-negative A and x and leaves a single carry chain in the
-  // loop instead of a subtract followed by an add.
+  // One leaky step, A + ((x - A) >>> leak), with x already scaled by 2^8. The
+  // shift is taken apart as (x >> leak) - (A >> leak) less a borrow out of the
+  // low bits, which is exact for non-negative A and x and leaves a single
+  // carry chain in the loop instead of a subtract followed by an add.
   function [POWER_W-1:0] leak_step;
     input [POWER_W-1:0] average;
     input [POWER_W-1:0] sample;
@@ -84,23 +87,23 @@ module sec_train_monitor (
   // Squares
   wire signed [    TRIM_W:0] raw_double = {raw_operand_reg, 1'b0};
   wire signed [2*TRIM_W+1:0] raw_product = raw_double * raw_double;
-  wire        [ POWER_W-1:0] raw_square = {{(POWER_W - 2 * TRIM_W - 2) {1'b0}}, raw_product};
+  wire        [SQUARE_W-1:0] raw_square = {{(SQUARE_W - 2 * TRIM_W - 2) {1'b0}}, raw_product};
   // The square of the most negative code is 2^30, so the top bit is never set
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [ 2*RES_W-1:0] res_product = $signed(res_operand_reg) * $signed(res_operand_reg);
   wire signed [ 2*ERR_W-1:0] err_product = $signed(err_operand_reg) * $signed(err_operand_reg);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         [ POWER_W-1:0] raw_square_reg;
-  reg         [ POWER_W-1:0] res_square_reg;
-  reg         [ POWER_W-1:0] err_square_reg;
+  reg         [SQUARE_W-1:0] raw_square_reg;
+  reg         [SQUARE_W-1:0] res_square_reg;
+  reg         [SQUARE_W-1:0] err_square_reg;
   reg                        sample_square_reg;
   reg                        error_square_reg;
 
   always @(posedge clk) begin
     raw_square_reg <= raw_square;
-    res_square_reg <= res_product[POWER_W-1:0];
-    err_square_reg <= err_product[POWER_W-1:0];
+    res_square_reg <= res_product[SQUARE_W-1:0];
+    err_square_reg <= err_product[SQUARE_W-1:0];
   end
 
   // Averages
@@ -121,12 +124,16 @@ module sec_train_monitor (
     err_average_next = err_average_reg;
     mse_next = mse_reg;
     if (sample_square_reg) begin
-      raw_average_next = leak_step(raw_average_reg, raw_square_reg, cfg_mse_leak);
-      res_average_next = leak_step(res_average_reg, res_square_reg, cfg_mse_leak);
+      raw_average_next =
+          leak_step(raw_average_reg, {raw_square_reg, {FRAC_BITS{1'b0}}}, cfg_mse_leak);
+      res_average_next =
+          leak_step(res_average_reg, {res_square_reg, {FRAC_BITS{1'b0}}}, cfg_mse_leak);
     end
     if (error_square_reg) begin
-      err_average_next = leak_step(err_average_reg, err_square_reg, cfg_mse_leak);
-      mse_next = (err_average_next > MSE_MAX) ? MSE_MAX[MSE_W-1:0] : err_average_next[MSE_W-1:0];
+      err_average_next =
+          leak_step(err_average_reg, {err_square_reg, {FRAC_BITS{1'b0}}}, cfg_mse_leak);
+      if (err_average_next[POWER_W-1:FRAC_BITS] > MSE_MAX) mse_next = MSE_MAX[MSE_W-1:0];
+      else mse_next = err_average_next[FRAC_BITS+:MSE_W];
     end
     landed_next = error_square_reg;
     if (clear) begin

@@ -10,6 +10,7 @@ from .params import AGGRESSORS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
 from .timing import TimingLoop, detector
+from .regs import REG_FFE_INIT, REG_FILT_CFG
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, INIT, MSE_STATES, QUIET, STEP_ROW, STEP_STOP,
                         CANCEL, TRACK, Controls, Sequencer)
 
@@ -24,7 +25,7 @@ CHAIN_LAG = sec("FEXT_CHAIN_LAG")
 TABLE_TAPS = sec("DFE_TABLE_TAPS")
 ERRQ_W = sec("ERRQ_W")
 ERRQ_SHIFT = sec("ERRQ_SHIFT")
-FFEQ_SHIFT = COEF_W + GUARD - sec("FFEQ_W")
+FFEQ_MAX = (1 << (sec("FFEQ_W") - 1)) - 1
 # a build with fewer FFE taps keeps the canceller cycles of the full size
 CANCEL_LEAD = sec("EF_LEAD") + sec("FFE_PRE")
 FB_DECIDE = sec("FB_DECIDE")
@@ -60,6 +61,12 @@ UPDATE, HOLD = 0, 2
 def saturate_live(values):
     result = np.clip(values, LIVE_MIN, LIVE_MAX)
     return result, bool((result != values).any())
+
+
+def quantize_ffe(taps, shift):
+    """8-bit FFE copy of the filtered error, sat8((F + H) >>> S), from 18-bit taps."""
+    half = (1 << shift) >> 1
+    return np.clip((taps + half) >> shift, -FFEQ_MAX - 1, FFEQ_MAX)
 
 
 def sign(values):
@@ -487,6 +494,10 @@ class SegmentEngine:
         regs.swap_pending = self.pending(cycle)
         regs.init_busy = self.seq.state == INIT
         regs.capture_busy = self.capture_busy(cycle)
+        regs.start_in_flight = "START" in self.commands.values() or self.seq.start_waiting
+        regs.init_due = self.seq.restart_waiting is not None or (
+            self.seq.first_cycle and bool(regs.words[sec("REG_CTRL")] >> sec("CTRL_AUTO_START") & 1))
+        regs.capture_in_flight = "CAPTURE" in self.commands.values()
         _, command = regs.write(address, data & 0xFFFFFFFF, byteenable)
         if command:
             name, swap_class = command
@@ -645,7 +656,7 @@ class SegmentEngine:
         if group == 0:
             self.echo_before_init[self.init_at] = self.live.values["echo"] >> GUARD, self.live.known["echo"].copy()
             ffe = np.zeros_like(self.live.values["ffe"])
-            ffe[self.pre] = 1 << (sec("FFE_COEF_FRAC") + GUARD)
+            ffe[self.pre] = int(sign_extend(self.controls.field(REG_FFE_INIT, 0, COEF_W), COEF_W)) << GUARD
             self.live.values["ffe"] = ffe
             self.live.known["ffe"][...] = True
             self.live.values["dfe"][...] = 0
@@ -899,7 +910,8 @@ class SegmentEngine:
     def _take_ffe_quant(self, b, cycle):
         j = b - CANCEL_LEAD
         taps, known = self._ffe_live_for_quant(cycle)
-        self.ffe_quant[j] = (taps >> FFEQ_SHIFT, known)
+        shift = self.controls.field(REG_FILT_CFG, 0, 4)
+        self.ffe_quant[j] = (quantize_ffe(taps >> GUARD, shift), known)
 
     def _ffe_live_for_quant(self, cycle):
         swap = self.swap

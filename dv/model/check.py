@@ -177,6 +177,11 @@ class Run:
                                     first - DELAY_SPAN - LAT_CYCLES, flushed))
         elif after[0] != before[0] or after[1] != before[1]:
             state.undefined.append((first - build.ffe_pre, last + build.ffe_taps - build.ffe_pre, first, last + 1))
+        running = segment.first_beat_from(cycle - CONFIG_EARLY - LAT_CYCLES) <= last
+        if after[6] != before[6] and running:
+            # beats already in the pipeline take the new rate, as for a beat off the cadence
+            state.undefined.append((first - build.ffe_pre - LAT_CYCLES - 1, last + build.flush,
+                                    first - LAT_CYCLES - 1, last + build.flush + build.ffe_pre))
         if after[4] != before[4]:
             state.quiet_windows.append((cycle - CONFIG_EARLY, cycle + CONFIG_LATE))
 

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from .params import AGGRESSORS, PAIRS, PATHS, Build, sec
+from .regs import FFE_INIT_RESET
 from .sec_model import ALIGN_OFFSET, FEXT_FIRST_LAG, LEVELS, level
 from .sequencer import CANCEL, EQUALIZE, QUIET, STEP_ROW, STEP_STOP, TRACK
 
@@ -129,8 +130,9 @@ class FloatAdapt:
     own decision cycle.
     """
 
-    def __init__(self, build, steps, schedule, filtered=True, master=True, hold=None):
+    def __init__(self, build, steps, schedule, filtered=True, master=True, hold=None, ffe_init=None):
         self.build = build
+        self.ffe_init = FFE_INIT_RESET / (1 << sec("FFE_COEF_FRAC")) if ffe_init is None else ffe_init
         self.steps = steps
         self.schedule = schedule
         self.filtered = filtered
@@ -145,7 +147,9 @@ class FloatAdapt:
         return self.steps[(name, row)][gear]
 
     def run(self, x, txsym, beats, init_entries):
-        """Errors (decision, pair) of a run with beat b in cycle beats[b], unity trim and zero delays."""
+        """Errors (decision, pair) of a run with beat b in cycle beats[b], unity trim and zero delays.
+
+        INIT sets the FFE main tap to ffe_init, FFE_INIT.VALUE in real units."""
         build = self.build
         pre = build.ffe_pre
         lead = sec("EF_LEAD") + sec("FFE_PRE")
@@ -177,7 +181,7 @@ class FloatAdapt:
                 fext[...] = 0
                 dfe[...] = 0
                 ffe[...] = 0
-                ffe[:, pre] = 1.0
+                ffe[:, pre] = self.ffe_init
             state, _ = self.schedule(cycle)
             if self.hold is not None and not self.master and state in (EQUALIZE, TRACK):
                 ffe[:, pre - 1] = self.hold

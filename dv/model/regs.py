@@ -11,6 +11,41 @@ SLVERR = sec("RESP_SLVERR")
 WINDOW_SIZE = 1 << sec("WIN_OFS_W")
 LIVE_BASE = sec("LIVE_BASE")
 SHADOW_BASE = sec("SHADOW_BASE")
+REG_FFE_INIT = sec("REG_FFE_INIT")
+REG_FILT_CFG = sec("REG_FILT_CFG")
+
+# reset values the model takes
+CANCEL_LEN_RESET = 0x20000
+EQUALIZE_LEN_RESET = 0x14000
+GEAR_LEN_RESET = 0x04000
+CANCEL_CHECK_RESET = 0x07
+MSE_EQ_THRESH_RESET = 0x005000
+MSE_DIV_THRESH_RESET = 0x010000
+MSE_LEAK_RESET = 0xA
+FFE_HOLD_RESET = 0
+FFE_INIT_RESET = 0x01400
+FILT_SHIFT_RESET = 7
+
+# step table after reset: shifts of gears 0 to 3 in CANCEL, EQUALIZE and TRACK
+STEP_CLASSES = ("echo", "next", "fext", "ffe", "dfe")
+STEP_PHASES = ("CANCEL", "EQUALIZE", "TRACK")
+STEP_TABLE_RESET = {
+    "echo": ((11, 14, 16, 19), (31, 21, 21, 21), (21, 21, 21, 21)),
+    "next": ((11, 14, 16, 19), (31, 21, 21, 21), (21, 21, 21, 21)),
+    "fext": ((31, 31, 31, 31), (31, 17, 18, 19), (20, 20, 20, 20)),
+    "ffe": ((31, 31, 31, 31), (20, 19, 21, 23), (23, 23, 24, 24)),
+    "dfe": ((31, 31, 31, 31), (13, 14, 16, 17), (17, 18, 18, 18)),
+}
+
+
+def step_reset_words(table=None):
+    """STEP_c_h words in register order (3c + h)."""
+    table = table or STEP_TABLE_RESET
+    words = []
+    for name in STEP_CLASSES:
+        for gears in table[name]:
+            words.append(sum(shift << (8 * gear) for gear, shift in enumerate(gears)))
+    return words
 
 
 @dataclass(frozen=True)
@@ -80,16 +115,18 @@ def _fields(build):
     rows += [
         ("CLIP_CFG", sec("REG_CLIP_CFG"), "LEVEL", sec("SAMPLE_W") - 2, 0, "RW", (1 << (sec("SAMPLE_W") - 1)) - 1),
         ("CLIP_CFG", sec("REG_CLIP_CFG"), "HOLDOFF", 31, 16, "RW", 0x100),
-        ("CANCEL_LEN", sec("REG_CANCEL_LEN"), "LEN", 19, 0, "RW", 0x18000),
-        ("EQUALIZE_LEN", sec("REG_EQUALIZE_LEN"), "LEN", 19, 0, "RW", 0x20000),
-        ("GEAR_LEN", sec("REG_GEAR_LEN"), "LEN", 19, 0, "RW", 0x08000),
-        ("CANCEL_CHECK", sec("REG_CANCEL_CHECK"), "SHIFT", 4, 0, "RW", 0x0F),
-        ("MSE_EQ_THRESH", sec("REG_MSE_EQ"), "THRESH", 23, 0, "RW", 0x000400),
-        ("MSE_DIV_THRESH", sec("REG_MSE_DIV"), "THRESH", 23, 0, "RW", 0x004000),
+        ("CANCEL_LEN", sec("REG_CANCEL_LEN"), "LEN", 19, 0, "RW", CANCEL_LEN_RESET),
+        ("EQUALIZE_LEN", sec("REG_EQUALIZE_LEN"), "LEN", 19, 0, "RW", EQUALIZE_LEN_RESET),
+        ("GEAR_LEN", sec("REG_GEAR_LEN"), "LEN", 19, 0, "RW", GEAR_LEN_RESET),
+        ("CANCEL_CHECK", sec("REG_CANCEL_CHECK"), "SHIFT", 4, 0, "RW", CANCEL_CHECK_RESET),
+        ("MSE_EQ_THRESH", sec("REG_MSE_EQ"), "THRESH", 23, 0, "RW", MSE_EQ_THRESH_RESET),
+        ("MSE_DIV_THRESH", sec("REG_MSE_DIV"), "THRESH", 23, 0, "RW", MSE_DIV_THRESH_RESET),
         ("DIV_COUNT", sec("REG_DIV_COUNT"), "COUNT", 19, 0, "RW", 0x01000),
-        ("MSE_CFG", sec("REG_MSE_CFG"), "LEAK", 3, 0, "RW", 0xA),
-        ("FFE_HOLD", sec("REG_FFE_HOLD"), "VALUE", sec("COEF_W") - 1, 0, "RW", 0),
+        ("MSE_CFG", sec("REG_MSE_CFG"), "LEAK", 3, 0, "RW", MSE_LEAK_RESET),
+        ("FFE_HOLD", sec("REG_FFE_HOLD"), "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_HOLD_RESET),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "ENABLE", 31, 31, "RW", 1),
+        ("FFE_INIT", REG_FFE_INIT, "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_INIT_RESET),
+        ("FILT_CFG", REG_FILT_CFG, "SHIFT", 3, 0, "RW", FILT_SHIFT_RESET),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "PAIRS", 3, 0, "RW", 0xF),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "KP_SHIFT", 12, 8, "RW", 0x08),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "KI_SHIFT", 20, 16, "RW", 0x10),
@@ -100,14 +137,13 @@ def _fields(build):
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "COUNT", 24, 16, "RW", build.echo_taps),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),
     ]
-    classes = ("ECHO", "NEXT", "FEXT", "FFE", "DFE")
-    phases = ("CANCEL", "EQUALIZE", "TRACK")
-    for c, class_name in enumerate(classes):
-        for h, phase_name in enumerate(phases):
+    step_words = step_reset_words()
+    for c, class_name in enumerate(STEP_CLASSES):
+        for h, phase_name in enumerate(STEP_PHASES):
             address = sec("REG_STEP0") + 3 * c + h
-            reset = sec(f"STEP_RESET_{3 * c + h}")
+            reset = step_words[3 * c + h]
             for gear in range(4):
-                rows.append((f"STEP_{class_name}_{phase_name}", address, f"GEAR{gear}",
+                rows.append((f"STEP_{class_name.upper()}_{phase_name}", address, f"GEAR{gear}",
                              8 * gear + 4, 8 * gear, "RW", reset >> (8 * gear) & 0x1F))
     return [Field(*row) for row in rows]
 
@@ -145,6 +181,10 @@ class RegisterFile:
         self.swap_pending = False
         self.init_busy = False
         self.capture_busy = False
+        # a START or CAPTURE answered OKAY that has not acted yet counts as running
+        self.start_in_flight = False
+        self.init_due = False
+        self.capture_in_flight = False
         self.frozen = False
         self.train_state = 0
         self.mse = [0] * PAIRS
@@ -227,9 +267,11 @@ class RegisterFile:
         swap_class = data >> sec("CMD_CLASS_LSB") & 3
         if sum(bits.values()) > 1:
             return SLVERR, None
-        if bits["SWAP"] and (swap_class == 0 or self.swap_pending or self.init_busy or self.capture_busy):
+        init_busy = self.init_busy or self.start_in_flight
+        capture_busy = self.capture_busy or self.capture_in_flight
+        if bits["SWAP"] and (swap_class == 0 or self.swap_pending or init_busy or self.init_due or capture_busy):
             return SLVERR, None
-        if bits["CAPTURE"] and (self.swap_pending or self.capture_busy):
+        if bits["CAPTURE"] and (self.swap_pending or capture_busy):
             return SLVERR, None
         acted = {name: value and bool(mask >> sec("CMD_" + name) & 1) for name, value in bits.items()}
         if acted["SWAP"] and mask >> sec("CMD_CLASS_LSB") & 3 != 3:

@@ -5,6 +5,9 @@ import bisect
 from .params import AGGRESSORS, PAIRS, sec
 
 STOP = 31
+FFE_INIT_ADDRESS = 0x049
+FILT_CFG_ADDRESS = 0x04A
+MONITOR_FRAC = 8
 NOT_YET = float("inf")
 
 
@@ -374,10 +377,10 @@ class ScalarAdapt:
             shift = self.bits(leak_address, 0, 4, cycle - 2)
             for kind, first, second in landings.get(cycle, ()):
                 if kind == "mse":
-                    mse = [a + ((x - a) >> shift) for a, x in zip(mse, first)]
+                    mse = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(mse, first)]
                 else:
-                    raw = [a + ((x - a) >> shift) for a, x in zip(raw, first)]
-                    res = [a + ((x - a) >> shift) for a, x in zip(res, second)]
+                    raw = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(raw, first)]
+                    res = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(res, second)]
         self.mse, self.raw, self.res = mse, raw, res
 
     def _events(self):
@@ -429,9 +432,12 @@ class ScalarAdapt:
             self.history[name].land(landing, change)
 
     def _init_ffe_dfe(self, landing):
+        main = self.bits(FFE_INIT_ADDRESS, 0, 18, landing)
+        main = (main - (1 << 18) if main >> 17 else main) << sec("GUARD_W")
+
         def ffe(bank):
             for tap in range(len(bank)):
-                bank[tap] = [(1 << (15 + sec("GUARD_W"))) if tap == self.pre else 0] * len(bank[tap])
+                bank[tap] = [main if tap == self.pre else 0] * len(bank[tap])
 
         def dfe(bank):
             for tap in range(len(bank)):
@@ -526,11 +532,14 @@ class ScalarAdapt:
             error = self.residual(j) if j >= 0 else [0] * PAIRS
         elif self.word(sec("REG_CTRL"), decide) >> sec("CTRL_FILTERED") & 1:
             fq_cycle = decide - 2
+            fq_shift = self.bits(FILT_CFG_ADDRESS, 0, 4, fq_cycle)
             error = []
             for p in range(PAIRS):
                 total = 0
                 for m in range(self.taps["ffe"]):
-                    fq = self._ffe_live_upper(m, p, fq_cycle)
+                    coefficient = self._ffe_live_upper(m, p, fq_cycle)
+                    half = 1 << (fq_shift - 1) if fq_shift else 0
+                    fq = sat((coefficient + half) >> fq_shift, 8)
                     eq = sat(self.decision(j - pre + m)[2][p] >> 4, 8)
                     total += fq * eq
                 error.append(total)
@@ -553,11 +562,11 @@ class ScalarAdapt:
             self._update(decide + 3, name, deltas)
 
     def _ffe_live_upper(self, tap, row, cycle):
-        """Bits [23:16] of a live FFE coefficient as it stands in cycle, taps past the
+        """Upper 18 bits of a live FFE coefficient as it stands in cycle, taps past the
         wavefront of a running swap reading the new set."""
         value = self.history["ffe"].at(cycle)[tap][row]
         for swap in self.swaps:
             if swap["new"] is not None and swap["write"] < cycle < swap["end"] and \
                     cycle >= self.cycle(swap["switch"] + self.pre - tap) + 6:
                 value = swap["new"]["ffe"][tap][row]
-        return value >> 16
+        return value >> sec("GUARD_W")

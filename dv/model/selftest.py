@@ -15,7 +15,7 @@ from .fixed import pack
 from .float_model import FloatDatapath, FloatSet, snr_db
 from .mmse import coefficient_codes, read_coefficients, solve
 from .params import AGGRESSORS, PAIRS, ROOT, Build, sec
-from .regs import OKAY, SLVERR, RegisterFile
+from .regs import FFE_INIT_RESET, OKAY, SLVERR, RegisterFile
 from .sec_model import Datapath, Segment, random_coefficients, level
 from .trace import Trace, TraceError, format_trace, parse
 from . import selftest_adapt, selftest_startup
@@ -291,12 +291,12 @@ def tiny_trace(build, seed=1, quiet_at=None):
 
 
 def init_set(build):
-    """The live set INIT leaves: cancellers, FEXT and DFE cleared, FFE unity at the main tap."""
+    """The live set INIT leaves: cancellers, FEXT and DFE cleared, FFE_INIT at the main tap."""
     values = {}
     for name in RECEIVE:
         filt = FILTER_BY_NAME[name]
         values[name] = np.zeros((filt.rows, filt.taps(build)), dtype=np.int64)
-    values["ffe"][:, build.ffe_pre] = 1 << sec("FFE_COEF_FRAC")
+    values["ffe"][:, build.ffe_pre] = FFE_INIT_RESET
     return CoefficientSet(values)
 
 

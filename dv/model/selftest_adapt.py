@@ -8,6 +8,7 @@ from .check import Run, check
 from .coef import window_words
 from .fixed import pack
 from .params import PAIRS, Build, sec
+from .regs import REG_FFE_INIT, REG_FILT_CFG
 from .sec_model import random_coefficients
 from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, QUIET, TRACK
 from .trace import Trace, format_trace, parse
@@ -109,7 +110,10 @@ def master_case(out):
     build = TINY
     trace = new_trace(build)
     enable = 1 << sec("IRQ_TRAIN_DONE") | 1 << sec("IRQ_DIVERGE") | 1 << sec("IRQ_TRAIN_FAIL")
-    items = [(CTRL, ctrl_word(MASTER=1)), (sec("REG_CANCEL_LEN"), 400), (sec("REG_EQUALIZE_LEN"), 200),
+    # unity main tap from INIT, written before INIT takes it in cycle 8, so the
+    # partner's PAM2 reaches the slicer at full size
+    items = [(CTRL, ctrl_word(MASTER=1)), (REG_FFE_INIT, 1 << sec("FFE_COEF_FRAC")),
+             (sec("REG_CANCEL_LEN"), 400), (sec("REG_EQUALIZE_LEN"), 200),
              (sec("REG_GEAR_LEN"), 150), (step_address("echo", 0), step_word([7, 8, 9, 10]))]
     items += [(step_address(name, row), step_word(31)) for name in ("echo", "next", "fext", "ffe", "dfe")
               for row in (1, 2)]
@@ -846,6 +850,20 @@ def random_adapting_trace(build, rng, rate, master):
     if rng.random() < 0.5:
         add_writes(trace, restart + 6, [(CMD, HALT)])
         add_writes(trace, restart + 60, [(CMD, START)])
+
+    # INIT main tap and the filtered error shift, changed while the line runs
+    taken = {w[0] for w in trace.writes}
+
+    def free(cycle):
+        while cycle in taken:
+            cycle += 1
+        taken.add(cycle)
+        return cycle
+
+    add_writes(trace, free(5), [(REG_FFE_INIT, int(rng.integers(0x0800, 0x9000)))])
+    add_writes(trace, free(at(1900, 2150)), [(REG_FFE_INIT, int(rng.integers(0x0800, 0x9000)))])
+    for _ in range(3):
+        add_writes(trace, free(at(300, 2400)), [(REG_FILT_CFG, int(rng.integers(0, 16)))])
     trace.end = int(cycles[-1]) + 30
     return trace, x, txsym, cycles
 
@@ -954,8 +972,10 @@ def filtered_run(filtered, out):
     trace = new_trace(build)
     count = 16000
     first = 8000
-    # master mode, so the first precursor is not held
+    # master mode, so the first precursor is not held, and a shift that keeps
+    # the FFE copy of the unity main tap below saturation
     items = [(CMD, HALT), (CTRL, ctrl_word(MASTER=1, FILTERED=filtered)), (sec("REG_MSE_DIV"), 0xFFFFFF),
+             (REG_FILT_CFG, 9),
              (step_address("echo", 2), step_word(14))]
     items += [(step_address(name, row), step_word(31)) for name in ("next", "fext", "ffe", "dfe") for row in range(3)]
     cycle = add_writes(trace, 3, items)

@@ -48,7 +48,9 @@ def reset_lengths():
 
 
 def reset_steps():
-    return [sec(f"STEP_RESET_{index}") for index in range(sec("STEP_REGS"))]
+    from .regs import step_reset_words
+
+    return step_reset_words()
 
 
 def schedule_from_lengths(build, lengths, beats, master, init_at):
@@ -308,7 +310,7 @@ def job(kind, cable, rate):
     return twin_startup(cable, rate, master=True)
 
 
-def test_startup(out, workers=4):
+def test_startup(out, workers=3):
     cases = [(cable, rate) for cable in CABLES for rate in RATES]
     results = {}
     with ProcessPoolExecutor(max_workers=workers) as pool:

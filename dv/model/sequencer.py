@@ -25,13 +25,14 @@ SNR_MAX = (1 << sec("SNR_W")) - 1
 SNR_BASE = sec("SNR_BASE")
 SNR_SLOPE = sec("SNR_SLOPE")
 MAX_GEAR = (1 << sec("GEAR_W")) - 1
+MONITOR_FRAC = sec("MON_FRAC")
 
 # round(256 * log2(1 + f / 32)), half up
 LOG2_TABLE = [int(math.floor(256 * math.log2(1 + f / 32) + 0.5)) for f in range(32)]
 
 
 def mse_code(average):
-    return min(average, MSE_MAX)
+    return min(average >> MONITOR_FRAC, MSE_MAX)
 
 
 def snr_code(mse):
@@ -48,7 +49,7 @@ def snr_code(mse):
 
 
 def leak(average, sample, shift):
-    return average + ((sample - average) >> shift)
+    return average + (((sample << MONITOR_FRAC) - average) >> shift)
 
 
 class Controls:

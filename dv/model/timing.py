@@ -12,6 +12,7 @@ LOCK_LEAK = sec("TIMING_LOCK_LEAK")
 LOCK_WAIT = sec("TIMING_LOCK_WAIT")
 SOFT_ONE = 1 << sec("SOFT_FRAC")
 GATE = sec("TIMING_GATE")
+FREQ_LIMIT = sec("TIMING_LOCK_FREQ")
 
 
 def scaled(value, shift):
@@ -20,6 +21,11 @@ def scaled(value, shift):
         return (value << (GAIN - shift)) % ACC_MOD
     down = shift - GAIN
     return ((value + (1 << (down - 1))) >> down) % ACC_MOD
+
+
+def frequency(integral):
+    """The integral term as the signed phase step per symbol."""
+    return integral - ACC_MOD if integral >= ACC_MOD // 2 else integral
 
 
 def detector(pairs, softs, levels, weights, previous_softs, previous_levels, previous_weights, gate=False):
@@ -59,7 +65,9 @@ class TimingLoop:
         """Returns (lock_lost in the next cycle, integrator saturated)."""
         limit = 2 * window if self.lock else window
         mean = self.average >> LOCK_LEAK
-        lock = running and self.count == LOCK_WAIT and -limit < mean < limit
+        inside = -limit < mean < limit
+        steady = -FREQ_LIMIT < frequency(self.integral) < FREQ_LIMIT
+        lock = running and self.count == LOCK_WAIT and inside and steady
         lost = self.lock and running and not lock
         saturated = False
         if running and z is not None:
@@ -70,7 +78,7 @@ class TimingLoop:
             saturated = self.integrator != total
             self.accumulator = accumulator
             self.average += z - (self.average >> LOCK_LEAK)
-            self.count = min(self.count + 1, LOCK_WAIT)
+            self.count = min(self.count + 1, LOCK_WAIT) if inside else 0
         elif not running:
             self.integrator = self.integral = self.average = self.count = 0
             if master:

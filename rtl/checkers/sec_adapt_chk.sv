@@ -252,6 +252,23 @@ module sec_adapt_chk #(
   ))
   else $error("unknown FFE or DFE update sign or shift");
 
+  // Only the first reset cycle may land what was registered before it. The
+  // first clock edge has no cycle before it, so reset_before starts low there.
+  logic reset_before;
+
+  initial reset_before = 1'b0;
+
+  always @(posedge clk) reset_before <= reset;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) (reset && reset_before) |->
+      !(cancel_write || fext_write || (|ffe_upd_en) || (|dfe_upd_en) || ffe_init || dfe_init))
+  else $error("write, update or init after the first reset cycle");
+
+  a_no_capture_in_reset :
+  assert property (@(posedge clk) reset |-> !cap_valid)
+  else $error("capture while reset is high");
+
 endmodule
 
 bind sec_adapt sec_adapt_chk #(

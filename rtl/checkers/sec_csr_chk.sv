@@ -46,6 +46,10 @@ module sec_csr_chk (
     input logic [ 7:0] beats_entered,
     input logic        start_taken,
     input logic        halt_taken,
+    input logic        swap_taken,
+    input logic        capture_taken,
+    input logic        init_busy,
+    input logic        capture_busy,
     input logic        swap_done
 );
 
@@ -218,6 +222,32 @@ module sec_csr_chk (
   a_capture_not_in_swap :
   assert property (@(posedge clk) disable iff (reset) cmd_capture |-> !swap_pending);
 
+  // Commands accepted but not yet acted
+  logic [2:0] start_flight;
+  logic [2:0] capture_flight;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      start_flight   <= '0;
+      capture_flight <= '0;
+    end else begin
+      start_flight   <= {start_flight[1:0], start_taken};
+      capture_flight <= {capture_flight[1:0], capture_taken};
+    end
+  end
+
+  // An accepted swap or capture never meets an earlier one still to act, so
+  // nothing answered OKAY is dropped. A waiting START acts with cmd_start.
+  a_swap_alone :
+  assert property (@(posedge clk) disable iff (reset) swap_taken |->
+      !swap_pending && !init_busy && !capture_busy && !cmd_start && start_flight == '0 &&
+      capture_flight == '0);
+  a_capture_alone :
+  assert property (@(posedge clk) disable iff (reset) capture_taken |->
+      !swap_pending && !capture_busy && capture_flight == '0);
+  a_capture_lands :
+  assert property (@(posedge clk) disable iff (reset) cmd_capture |-> !capture_busy);
+
   // irq follows the enabled causes by one cycle
   a_irq_registered :
   assert property (@(posedge clk) disable iff (reset) $past(!reset) |-> irq == $past(irq_cause));
@@ -269,5 +299,9 @@ bind sec_csr sec_csr_chk u_csr_chk (
     .beats_entered          (u_mm.beats_entered_reg),
     .start_taken            (u_ctl.accept && u_ctl.field_start),
     .halt_taken             (u_ctl.accept && u_ctl.field_halt),
+    .swap_taken             (u_ctl.accept && u_ctl.field_swap),
+    .capture_taken          (u_ctl.accept && u_ctl.field_capture),
+    .init_busy              (init_busy),
+    .capture_busy           (capture_busy),
     .swap_done              (u_ctl.swap_done)
 );

@@ -15,6 +15,8 @@ module sec_ffe_chk #(
     input logic                                            hold_en,
     input logic [                         `SEC_COEF_W-1:0] hold_value,
     input logic                                            init_en,
+    input logic [                         `SEC_COEF_W-1:0] init_value,
+    input logic [                   `SEC_FILT_SHIFT_W-1:0] filt_shift,
     input logic                                            wr_hit,
     input logic                                            coef_rd_valid,
     input logic [                         `SEC_COEF_W-1:0] coef_rd_data,
@@ -37,12 +39,25 @@ module sec_ffe_chk #(
   localparam int Q_W = `SEC_FFEQ_W;
   localparam int RES_W = `SEC_RES_W;
   localparam int STEP_W = `SEC_LIVE_W + 2;
-  localparam int Q_LOW = `SEC_LIVE_W - Q_W;
-  localparam logic [Q_W-1:0] UNITY_Q = Q_W'(1 << (`SEC_FFE_COEF_FRAC + `SEC_GUARD_W - Q_LOW));
+
+  // Filtered-error copy of one coefficient
+  function automatic logic [Q_W-1:0] filt_copy(logic [`SEC_COEF_W-1:0] coef,
+                                               logic [`SEC_FILT_SHIFT_W-1:0] shift);
+    longint value;
+    value = longint'($signed(coef));
+    if (shift != 0) value += longint'(1) <<< (shift - 1);
+    value = value >>> shift;
+    if (value > 127) value = 127;
+    if (value < -128) value = -128;
+    return Q_W'(value);
+  endfunction
 
   logic wave_active;
   logic [2:0] ready_count;
   logic [PAIRS*STRIDE*Q_W-1:0] init_q;
+  logic [`SEC_COEF_W-1:0] init_value_reg;
+  logic [`SEC_COEF_W-1:0] hold_value_reg;
+  logic [Q_W-1:0] hold_copy;
   logic [PAIRS*STRIDE*Q_W-1:0] pad_mask;
   logic [PAIRS*Q_W-1:0] hold_q;
   logic [PAIRS-1:0] step_zero;
@@ -53,11 +68,18 @@ module sec_ffe_chk #(
   assign wave_active = (|mark_reg) || count_run_reg || (|token_reg);
 
   // Expected live_q after an init, and the slots past TAPS
+  always_ff @(posedge clk) begin
+    init_value_reg <= init_value;
+    hold_value_reg <= hold_value;
+  end
+
+  assign hold_copy = filt_copy(hold_value_reg, filt_shift);
+
   always_comb begin
     init_q   = '0;
     pad_mask = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      init_q[Q_W*(STRIDE*p+PRE)+:Q_W] = UNITY_Q;
+      init_q[Q_W*(STRIDE*p+PRE)+:Q_W] = filt_copy(init_value_reg, filt_shift);
       for (int k = TAPS; k < STRIDE; k++) pad_mask[Q_W*(STRIDE*p+k)+:Q_W] = '1;
     end
   end
@@ -100,14 +122,14 @@ module sec_ffe_chk #(
   assert property (@(posedge clk) disable iff (reset) (count_run_reg || (|token_reg)) |-> !swap_mark)
   else $error("swap mark while a wavefront runs");
 
-  // Initialization and hold as seen on live_q
+  // Initialization and hold as seen on live_q, whose copy lags the live bank by a cycle
   a_init_live :
-  assert property (@(posedge clk) disable iff (reset) init_en |=> (live_q == init_q))
-  else $error("live FFE not at unity after init_en");
+  assert property (@(posedge clk) disable iff (reset) init_en |=> ##1 (live_q == $past(init_q)))
+  else $error("live FFE not at FFE_INIT after init_en");
 
   a_hold_live :
-  assert property (@(posedge clk) disable iff (reset) (hold_en && !init_en) |=> (hold_q == {PAIRS{$past(
-      hold_value[`SEC_COEF_W-1-:Q_W]
+  assert property (@(posedge clk) disable iff (reset) (hold_en && !init_en) |=> ##1 (hold_q == {PAIRS{$past(
+      hold_copy
   )}}))
   else $error("first precursor not at the hold value after hold_en");
 
@@ -162,6 +184,8 @@ bind sec_ffe sec_ffe_chk #(
     .hold_en      (hold_en),
     .hold_value   (hold_value),
     .init_en      (init_en),
+    .init_value   (init_value),
+    .filt_shift   (filt_shift),
     .wr_hit       (wr_hit),
     .coef_rd_valid(coef_rd_valid),
     .coef_rd_data (coef_rd_data),

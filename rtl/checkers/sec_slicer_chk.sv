@@ -89,8 +89,26 @@ module sec_slicer_chk #(
   endgenerate
 
   // Cadence at 200 MBd
+  // Beats in flight at a CTRL.RATE write keep the old cadence, and so may the
+  // line for a while after it. We hold off the check from the change until a
+  // beat follows a gap, which marks the new cadence at the slicer.
+  logic       rate_last;
+  logic [1:0] valid_last;
+  logic       cadence_held;
+  logic       rate_steady;
+
+  assign rate_steady = cfg_rate == rate_last;
+
+  always_ff @(posedge clk) begin
+    rate_last  <= cfg_rate;
+    valid_last <= {valid_last[0], ffe_valid};
+    if (reset || !rate_steady) cadence_held <= 1'b0;
+    else if (ffe_valid && valid_last == 2'b10) cadence_held <= 1'b1;
+  end
+
   a_cadence :
-  assert property (@(posedge clk) disable iff (reset) cfg_rate && ffe_valid |=> !ffe_valid);
+  assert property (@(posedge clk) disable iff (reset)
+      cfg_rate && rate_steady && cadence_held && ffe_valid |=> !ffe_valid);
 
   // Wavefront: the delayed mark lands on an FFE beat, and nothing else
   // touches the banks while the front runs

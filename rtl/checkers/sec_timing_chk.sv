@@ -10,6 +10,8 @@ module sec_timing_chk (
     input logic                         run,
     input logic                         take,
     input logic [`SEC_TIMING_INT_W-1:0] integrator,
+    input logic [`SEC_TIMING_ACC_W-1:0] integral,
+    input logic                         in_window,
     input logic [                 12:0] count,
     input logic [     `SEC_PHASE_W-1:0] phase_code,
     input logic                         timing_lock,
@@ -18,6 +20,10 @@ module sec_timing_chk (
 );
 
   localparam logic [12:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
+  localparam logic signed [`SEC_TIMING_ACC_W-1:0] FREQ_LIMIT = `SEC_TIMING_LOCK_FREQ;
+
+  logic steady;
+  assign steady = $signed(integral) < FREQ_LIMIT && $signed(integral) > -FREQ_LIMIT;
 
   logic reset_seen;
 
@@ -67,6 +73,12 @@ module sec_timing_chk (
   a_lock_after_wait :
   assert property (@(posedge clk) disable iff (reset) count != LOCK_WAIT |=> !timing_lock);
 
+  a_lock_steady :
+  assert property (@(posedge clk) disable iff (reset) !steady |=> !timing_lock);
+
+  a_count_restarts :
+  assert property (@(posedge clk) disable iff (reset) run && take && !in_window |=> count == '0);
+
   a_lost_on_fall :
   assert property (@(posedge clk) disable iff (reset)
       timing_lock && run |=> lock_lost == !timing_lock);
@@ -87,6 +99,8 @@ bind sec_timing sec_timing_chk u_chk (
     .run(run),
     .take(take),
     .integrator(integrator_reg),
+    .integral(integral_reg),
+    .in_window(in_window),
     .count(count_reg),
     .phase_code(phase_code),
     .timing_lock(timing_lock),

@@ -2,7 +2,9 @@
 
 `include "sec_defs.vh"
 
-module sec_train_chk (
+module sec_train_chk #(
+    parameter int POWER_W = 31 + `SEC_MON_FRAC
+) (
     input logic                             clk,
     input logic                             reset,
     input logic                             beat,
@@ -27,9 +29,9 @@ module sec_train_chk (
     input logic                             retrain_req,
     input logic [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
     input logic [`SEC_PAIRS*`SEC_SNR_W-1:0] snr,
-    input logic [        `SEC_PAIRS*31-1:0] raw_power,
-    input logic [        `SEC_PAIRS*31-1:0] res_power,
-    input logic [        `SEC_PAIRS*31-1:0] error_power
+    input logic [   `SEC_PAIRS*POWER_W-1:0] raw_power,
+    input logic [   `SEC_PAIRS*POWER_W-1:0] res_power,
+    input logic [   `SEC_PAIRS*POWER_W-1:0] error_power
 );
 
   localparam logic [2:0] IDLE = `SEC_ST_IDLE;
@@ -167,15 +169,16 @@ module sec_train_chk (
   assert property (@(posedge clk) disable iff (reset) !entry && !beat |=> train_gear == gear_before);
 
   // Monitors
-  localparam logic [30:0] MSE_MAX = (31'd1 << `SEC_MSE_W) - 31'd1;
-  localparam logic [30:0] POWER_MAX = 31'd1 << 30;
+  localparam logic [POWER_W-1:0] MSE_MAX = (POWER_W'(1) << `SEC_MSE_W) - POWER_W'(1);
+  localparam logic [POWER_W-1:0] POWER_MAX = POWER_W'(1) << (POWER_W - 1);
 
   genvar p;
   generate
     for (p = 0; p < `SEC_PAIRS; p = p + 1) begin : g_pair
-      wire  [          30:0] raw = raw_power[31*p+:31];
-      wire  [          30:0] res = res_power[31*p+:31];
-      wire  [          30:0] err = error_power[31*p+:31];
+      wire  [   POWER_W-1:0] raw = raw_power[POWER_W*p+:POWER_W];
+      wire  [   POWER_W-1:0] res = res_power[POWER_W*p+:POWER_W];
+      wire  [   POWER_W-1:0] err = error_power[POWER_W*p+:POWER_W];
+      wire  [   POWER_W-1:0] err_whole = err >> `SEC_MON_FRAC;
       wire  [`SEC_MSE_W-1:0] pair_mse = mse[`SEC_MSE_W*p+:`SEC_MSE_W];
       wire  [`SEC_SNR_W-1:0] pair_snr = snr[`SEC_SNR_W*p+:`SEC_SNR_W];
       logic [`SEC_MSE_W-1:0] mse_before                               [2];
@@ -184,7 +187,7 @@ module sec_train_chk (
 
       a_mse_saturated :
       assert property (@(posedge clk) disable iff (reset)
-          pair_mse == (err > MSE_MAX ? MSE_MAX[`SEC_MSE_W-1:0] : err[`SEC_MSE_W-1:0]));
+          pair_mse == (err_whole > MSE_MAX ? MSE_MAX[`SEC_MSE_W-1:0] : err_whole[`SEC_MSE_W-1:0]));
 
       // An average stays between the smallest and the largest square
       a_power_range :

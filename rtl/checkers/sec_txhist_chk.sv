@@ -48,10 +48,25 @@ module sec_txhist_chk #(
   a_txh_after_beat :
   assert property (@(posedge clk) disable iff (reset) txh_valid |-> $past(beat) || $past(beat, 2));
 
+  // A CTRL.RATE write leaves old-cadence beats in flight and on the line, so
+  // the check waits after the change until a beat follows a gap.
+  logic       rate_last;
+  logic [1:0] txh_last;
+  logic       cadence_held;
+  logic       rate_steady;
+
+  assign rate_steady = cfg_rate == rate_last;
+
+  always_ff @(posedge clk) begin
+    rate_last <= cfg_rate;
+    txh_last  <= {txh_last[0], txh_valid};
+    if (reset || !rate_steady) cadence_held <= 1'b0;
+    else if (txh_valid && txh_last == 2'b10) cadence_held <= 1'b1;
+  end
+
   a_txh_half_rate :
-  assert property (@(posedge clk) disable iff (reset) cfg_rate && $past(
-      cfg_rate
-  ) && $past(
+  assert property (@(posedge clk) disable iff (reset)
+      cfg_rate && rate_steady && cadence_held && $past(
       txh_valid
   ) |-> !txh_valid);
 

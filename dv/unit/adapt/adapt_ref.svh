@@ -14,8 +14,37 @@ int ref_dfe[PAIRS][DFE_TAPS];
 int ref_clip_count;
 longint ref_init_cycle;
 bit ref_prev_valid;
+bit ref_prev_reset;
+bit ref_running;
+int n_reset_landings;
 int ref_prev_ffe_shift;
 bit ref_prev_hold;
+
+// FILT_CFG.SHIFT by cycle, drawn the first time a cycle is asked for
+int filt_shift_of[longint];
+int n_copy_up[16];
+int n_copy_down[16];
+int n_copy_sat[16];
+
+function automatic int filt_shift_at(longint t);
+  if (!filt_shift_of.exists(t)) filt_shift_of[t] = closed_loop ? 10 : random_filt_shift();
+  return filt_shift_of[t];
+endfunction
+
+// Fq = sat8((F + H) >>> S) of a live value, F its upper 18 bits
+function automatic int filt_copy(int live, int shift);
+  longint coef = longint'(live >>> `SEC_GUARD_W);
+  longint value = coef;
+  if (shift != 0) value += longint'(1) <<< (shift - 1);
+  value = value >>> shift;
+  if (value > 127 || value < -128) begin
+    n_copy_sat[shift]++;
+    return (value > 127) ? 127 : -128;
+  end
+  if ((value <<< shift) > coef) n_copy_up[shift]++;
+  else if ((value <<< shift) < coef) n_copy_down[shift]++;
+  return int'(value);
+endfunction
 
 // Steps of the FFE, formed per residual, and filtered canceller errors
 longint ref_ffe_step[PAIRS][MAX_BEATS+OFS];
@@ -202,7 +231,7 @@ task automatic ref_decide(longint t);
     for (int p = 0; p < PAIRS; p++) begin
       longint sum = 0;
       for (int m = 0; m < FFE_TAPS; m++) begin
-        int fq = ref_ffe[p][m] >>> 16;
+        int fq = filt_copy(ref_ffe[p][m], filt_shift_at(t));
         sum += fq * quantized_error(p, j - FFE_PRE + m);
       end
       ref_filtered[p][j+OFS] = sum;
@@ -271,19 +300,25 @@ function automatic longint fext_update_value(int path, int k, int n, bit negativ
 endfunction
 
 // Compare cycle t and apply what lands at its end
-task automatic ref_compare(longint t);
+// In the first cycle of a reset only the landings are compared, because the
+// enables registered before it still reach the storage there.
+task automatic ref_compare(longint t, bit landing_only = 0);
   int index = slot(t);
   int init_group = int'(t - ref_init_cycle) - 4;
   bit init_write = init_group >= 0 && init_group < 8;
   bit saturated;
   int g;
 
+  if (landing_only && (|dut_echo_wr_en || |dut_next_wr_en || |dut_fext_wr_en || |dut_ffe_en ||
+                       |dut_dfe_en || dut_ffe_init))
+    n_reset_landings++;
+
   // Status
-  if (dut_frozen !== ref_frozen())
+  if (!landing_only && dut_frozen !== ref_frozen())
     fail($sformatf("adapt_frozen %0b, expected %0b", dut_frozen, ref_frozen()));
 
   // Group reads and regressor reads
-  if (ring[index].cancel_read) begin
+  if (!landing_only && ring[index].cancel_read) begin
     int j = ring[index].read_sample;
     if (dut_echo_index != 3'(j) || dut_next_index != 3'(j) || dut_rgr_group != 3'(j))
       fail($sformatf(
@@ -304,11 +339,13 @@ task automatic ref_compare(longint t);
            ) - int'(dut_rgr_lag)
            ));
   end
-  if (ring[index].fext_read && dut_fext_index != 3'(ring[index].read_decision))
+  if (!landing_only && ring[index].fext_read && dut_fext_index != 3'(ring[index].read_decision))
     fail($sformatf("decision %0d: FEXT group read %0d", ring[index].read_decision, dut_fext_index));
 
   // Capture stream
-  if (dut_cap_valid !== ring[index].cap)
+  if (landing_only && dut_cap_valid !== 1'b0) fail("capture while reset is high");
+  else if (landing_only);
+  else if (dut_cap_valid !== ring[index].cap)
     fail($sformatf("cap_valid %0b, expected %0b", dut_cap_valid, ring[index].cap));
   else if (ring[index].cap && dut_cap_index != 32'(ring[index].cap_sample))
     fail($sformatf("cap_index %0d, expected %0d", $signed(dut_cap_index), ring[index].cap_sample));
@@ -435,8 +472,10 @@ task automatic ref_compare(longint t);
   if (init_write) n_init_writes++;
 
   // Overflow events follow their write within two cycles
-  check_overflow(t, dut_ovf_cancel, ovf_cancel_due, "ovf_cancel");
-  check_overflow(t, dut_ovf_fext, ovf_fext_due, "ovf_fext");
+  if (!landing_only) begin
+    check_overflow(t, dut_ovf_cancel, ovf_cancel_due, "ovf_cancel");
+    check_overflow(t, dut_ovf_fext, ovf_fext_due, "ovf_fext");
+  end
 
   // FFE and DFE enables
   for (int p = 0; p < PAIRS; p++) begin
@@ -457,7 +496,7 @@ task automatic ref_compare(longint t);
   end
 
   // Shift, hold and initialization pulses
-  if (ref_prev_valid && dut_ffe_shift != 5'(ref_prev_ffe_shift))
+  if (!landing_only && ref_prev_valid && dut_ffe_shift != 5'(ref_prev_ffe_shift))
     fail($sformatf("ffe_shift %0d, expected %0d", dut_ffe_shift, ref_prev_ffe_shift));
   if (dut_ffe_hold !== ref_prev_hold)
     fail($sformatf("ffe_hold_en %0b, expected %0b", dut_ffe_hold, ref_prev_hold));
@@ -471,7 +510,7 @@ task automatic ref_compare(longint t);
   if (init_group == 0) begin
     n_init_pulses++;
     for (int p = 0; p < PAIRS; p++) begin
-      for (int k = 0; k < FFE_TAPS; k++) ref_ffe[p][k] = (k == FFE_PRE) ? (1 << 21) : 0;
+      for (int k = 0; k < FFE_TAPS; k++) ref_ffe[p][k] = (k == FFE_PRE) ? FFE_INIT_LIVE : 0;
       for (int k = 0; k < DFE_TAPS; k++) ref_dfe[p][k] = 0;
     end
   end else begin
@@ -524,16 +563,21 @@ endtask
 
 // One cycle of the reference
 task automatic ref_cycle(longint t);
+  if (!ref_running) ref_take_storage();
   if (cur_reset) begin
-    if (|dut_echo_wr_en || |dut_next_wr_en || |dut_fext_wr_en || |dut_ffe_en || |dut_dfe_en ||
-        dut_ffe_init || dut_dfe_init || dut_cap_valid)
-      fail("write, update, init or capture while reset is high");
+    if (ref_running && !ref_prev_reset) ref_compare(t, 1);
+    else if (ref_running && (|dut_echo_wr_en || |dut_next_wr_en || |dut_fext_wr_en || |dut_ffe_en ||
+                             |dut_dfe_en || dut_ffe_init || dut_dfe_init || dut_cap_valid))
+      fail("write, update, init or capture after the first reset cycle");
+    ref_prev_reset = 1;
     ref_reset_state();
     ref_prev_ffe_shift = class_shift(CLASS_FFE);
     ref_prev_hold = 0;
     ref_prev_valid = 1;
     return;
   end
+  ref_running = 1;
+  ref_prev_reset = 0;
   ref_decide(t);
   ref_compare(t);
   ref_end_cycle(t);

@@ -40,6 +40,7 @@ int drain_left;
 int diag_left[PAIRS];
 int clip_left;
 bit [PAIRS-1:0] clip_mask;
+bit adapt_to_cut;
 
 function automatic int pick(int low, int high);
   return low + int'($urandom % (high - low + 1));
@@ -77,6 +78,13 @@ function automatic int random_shift();
   if (choice < 4) return 31;
   if (choice < 7) return pick(0, 4);
   return pick(5, 22);
+endfunction
+
+// FILT_CFG.SHIFT, mostly the values the unit cases name
+function automatic int random_filt_shift();
+  int choice = pick(0, 5);
+  if (choice == 5) return pick(0, 15);
+  return (choice == 0) ? 0 : (choice == 1) ? 4 : (choice == 2) ? 7 : (choice == 3) ? 10 : 15;
 endfunction
 
 // Live coefficients, with a share close to either rail
@@ -120,7 +128,7 @@ task automatic stim_start();
     for (int k = 0; k < FEXT_TAPS; k++) fext_mem[path][k] = random_live();
   end
   for (int p = 0; p < PAIRS; p++)
-    for (int k = 0; k < FFE_TAPS; k++) nxt_ffe_q[(p*FFE_TAPS+k)*8+:8] = 8'(ffe_mem[p][k] >>> 16);
+    for (int k = 0; k < FFE_TAPS; k++) nxt_ffe_q[(p*FFE_TAPS+k)*8+:8] = 8'(filt_copy(ffe_mem[p][k], filt_shift_at(0)));
   alternating_start = alternating_error();
 
   nxt_reset = 1;
@@ -277,6 +285,31 @@ task automatic controls_cycle();
   end
 endtask
 
+// Before a cut that a reset follows, every class adapts in TRACK, so
+// that updates are still in flight when the reset comes. Open-loop runs
+// also hold the first precursor there as a slave, so every seed has a hold.
+task automatic ending_cycle();
+  nxt_init_start = 0;
+  if (!closed_loop) begin
+    nxt_master  = 1'b0;
+    nxt_hold_en = 1'b1;
+  end
+  if (nxt_state != `SEC_ST_TRACK) begin
+    enter(`SEC_ST_TRACK, 1000);
+    for (int step_class = 0; step_class < 5; step_class++)
+    for (int gear = 0; gear < 4; gear++) nxt_step[32*(3*step_class+2)+8*gear+:5] = 5'(pick(5, 22));
+  end
+  freeze_left = 0;
+  swap_left = 0;
+  drain_left = 0;
+  nxt_freeze = 0;
+  nxt_swap = 0;
+  nxt_drain = 0;
+  nxt_holdoff = 0;
+  for (int p = 0; p < PAIRS; p++) diag_left[p] = 0;
+  nxt_diag = 0;
+endtask
+
 // Closed-loop residual and slicer error
 function automatic int loop_residual(int p, int j);
   longint sum = 0;
@@ -297,7 +330,9 @@ task automatic stim_cycle(longint c);
   int beat;
 
   // Segment boundaries
-  if (c == reset_from) begin
+  // The old data stays until the first reset cycle has been checked, because
+  // the writes landing there were formed from it.
+  if (c == reset_from + 1) begin
     seg_beats = beats_per_segment;
     new_segment();
   end
@@ -310,6 +345,8 @@ task automatic stim_cycle(longint c);
   end else if (closed_loop) begin
     if (state_left > 0) state_left--;
     else nxt_state = `SEC_ST_TRACK;
+  end else if (adapt_to_cut && c >= segment_cut - 300) begin
+    ending_cycle();
   end else begin
     state_cycle();
     controls_cycle();
@@ -347,6 +384,8 @@ task automatic run_segment(int segment);
   reset_to     = reset_from + reset_length - 1;
   planned_base = reset_to + pick(1, 6);
   segment_cut  = planned_base + longint'(beats_per_segment - 1) * step + pick(0, 30);
+  adapt_to_cut = !closed_loop && segment < segments - 1;
+  if (adapt_to_cut) segment_cut = planned_base + longint'(beats_per_segment - 1) * step + pick(0, 10);
   if (segment == segments - 1)
     segment_cut = planned_base + longint'(beats_per_segment - 1) * step + 30;
   while (now < segment_cut) run_cycle();

@@ -23,6 +23,8 @@ module tb_adapt #(
   localparam NEXT_G = NEXT_TAPS / 8;
   localparam longint LIVE_MAX = (1 << 23) - 1;
   localparam longint LIVE_MIN = -(1 << 23);
+  localparam int FFE_INIT_LIVE = `SEC_FFE_INIT_RESET << `SEC_GUARD_W;
+  localparam int COPY_SHIFTS[5] = '{0, 4, 7, 10, 15};
   localparam CANCEL_POINT = (THP != 0) ? `SEC_STEP_P_THP : `SEC_STEP_P_CANCEL;
   localparam PRE_DECISIONS = `SEC_FFE_PRE;
   localparam EF_SPAN = `SEC_EF_TAPS - 1;
@@ -327,12 +329,17 @@ module tb_adapt #(
         ffe_step[p][beat] = (dut_ffe_shift == 31) ? 0 :
             step_of(residual_of(p, beat), 18, dut_ffe_shift);
 
+    // The FFE registers its copies from the values held in this cycle
+    for (int p = 0; p < PAIRS; p++)
+      for (int k = 0; k < FFE_TAPS; k++)
+        nxt_ffe_q[(p*FFE_TAPS+k)*8+:8] = 8'(filt_copy(ffe_mem[p][k], filt_shift_at(t)));
+
     if ((|dut_ffe_en || |dut_dfe_en) && decision < -PRE_DECISIONS)
       fail("FFE or DFE update enabled outside an update cycle");
 
     if (dut_ffe_init) begin
       for (int p = 0; p < PAIRS; p++)
-      for (int k = 0; k < FFE_TAPS; k++) ffe_mem[p][k] = (k == FFE_PRE) ? (1 << 21) : 0;
+      for (int k = 0; k < FFE_TAPS; k++) ffe_mem[p][k] = (k == FFE_PRE) ? FFE_INIT_LIVE : 0;
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
         if (dut_ffe_en[p])
@@ -357,9 +364,6 @@ module tb_adapt #(
                                           (dut_dfe_neg[p] ? -delta : delta), LIVE_MIN, LIVE_MAX));
         end
     end
-
-    for (int p = 0; p < PAIRS; p++)
-      for (int k = 0; k < FFE_TAPS; k++) nxt_ffe_q[(p*FFE_TAPS+k)*8+:8] = 8'(ffe_mem[p][k] >>> 16);
   endtask
 
   // Cycle loop
@@ -405,6 +409,19 @@ module tb_adapt #(
     stim_cycle(now + 1);
   endtask
 
+  // Storage is undefined until the first reset ends, so the reference starts from what is there
+  task automatic ref_take_storage();
+    for (int p = 0; p < PAIRS; p++) begin
+      for (int k = 0; k < ECHO_TAPS; k++) ref_echo[p][k] = echo_mem[p][k];
+      for (int k = 0; k < FFE_TAPS; k++) ref_ffe[p][k] = ffe_mem[p][k];
+      for (int k = 0; k < DFE_TAPS; k++) ref_dfe[p][k] = dfe_mem[p][k];
+    end
+    for (int path = 0; path < PATHS; path++) begin
+      for (int k = 0; k < NEXT_TAPS; k++) ref_next[path][k] = next_mem[path][k];
+      for (int k = 0; k < FEXT_TAPS; k++) ref_fext[path][k] = fext_mem[path][k];
+    end
+  endtask
+
   // Coefficient compare at the end
   task automatic compare_storage();
     int mismatches = 0;
@@ -440,15 +457,7 @@ module tb_adapt #(
 
     stim_start();
     ref_reset_state();
-    for (int p = 0; p < PAIRS; p++) begin
-      for (int k = 0; k < ECHO_TAPS; k++) ref_echo[p][k] = echo_mem[p][k];
-      for (int k = 0; k < FFE_TAPS; k++) ref_ffe[p][k] = ffe_mem[p][k];
-      for (int k = 0; k < DFE_TAPS; k++) ref_dfe[p][k] = dfe_mem[p][k];
-    end
-    for (int path = 0; path < PATHS; path++) begin
-      for (int k = 0; k < NEXT_TAPS; k++) ref_next[path][k] = next_mem[path][k];
-      for (int k = 0; k < FEXT_TAPS; k++) ref_fext[path][k] = fext_mem[path][k];
-    end
+    ref_take_storage();
 
     for (int segment = 0; segment < segments; segment++) run_segment(segment);
 
@@ -461,6 +470,7 @@ module tb_adapt #(
              n_sat_cancel, n_sat_fext, n_init_writes, n_init_pulses, n_holds);
     $display("frozen decisions: clip %0d freeze %0d swap %0d drain %0d; diag drops %0d",
              n_frozen_clip, n_frozen_freeze, n_frozen_swap, n_frozen_drain, n_diag_dropped);
+    $display("reset cycles with a landing %0d", n_reset_landings);
 
     if (closed_loop) loop_verdict();
     else begin
@@ -481,6 +491,17 @@ module tb_adapt #(
       require(n_frozen_swap, "a decision frozen by a swap");
       require(n_frozen_drain, "a decision frozen by the drain");
       require(n_diag_dropped, "an echo update dropped by diag_hold");
+      if (segments > 1) require(n_reset_landings, "a landing in the first cycle of a reset");
+      // A shift of 0 cannot round, and one of 15 cannot saturate an 18-bit tap
+      foreach (COPY_SHIFTS[i]) begin
+        automatic int shift = COPY_SHIFTS[i];
+        if (shift != 0) begin
+          require(n_copy_up[shift], $sformatf("an FFE copy rounded up at shift %0d", shift));
+          require(n_copy_down[shift], $sformatf("an FFE copy rounded down at shift %0d", shift));
+        end
+        if (shift != 15)
+          require(n_copy_sat[shift], $sformatf("a saturated FFE copy at shift %0d", shift));
+      end
     end
 
     if (errors == 0) $display("PASS");

@@ -31,6 +31,8 @@
       fail("MSE outputs");
     if (cfg_ffe_hold !== ref_rw['h048][17:0] || cfg_ffe_hold_en !== ref_rw['h048][31])
       fail("FFE_HOLD outputs");
+    if (cfg_ffe_init !== ref_rw['h049][17:0] || cfg_filt_shift !== ref_rw['h04A][3:0])
+      fail("FFE_INIT and FILT_CFG outputs");
     if (cfg_timing_pairs !== ref_rw['h050][3:0] || cfg_kp_shift !== ref_rw['h050][12:8] ||
         cfg_ki_shift !== ref_rw['h050][20:16])
       fail("TIMING_CFG outputs");
@@ -149,7 +151,7 @@
     int id_swap;
     longint unsigned writes_then;
 
-    int unmapped[] = '{'h007, 'h00A, 'h01C, 'h030, 'h049, 'h054, 'h06F, 'h0FF, 'h100, 'hFFF, 'h3000, 'h3FFF};
+    int unmapped[] = '{'h007, 'h00A, 'h01C, 'h030, 'h04B, 'h054, 'h06F, 'h0FF, 'h100, 'hFFF, 'h3000, 'h3FFF};
     int holes[] = '{'hBC0, 'hBFF, 'hCE0, 'hCFF, 'hD00, 'hD5F, 'hD60, 'hFFF};
     int read_only[] = '{'h000, 'h001, 'h002, 'h003, 'h006, 'h024, 'h027, 'h028, 'h02B, 'h053};
     int refused[] = '{'h007, 'h030, 'h0FF, 'h100, 'h3000, SHADOW + 'hCE0, SHADOW + 'hD00, LIVE + 'hFFF};
@@ -258,7 +260,7 @@
   task automatic case_lanes();
     int id;
     int registers[] = '{'h004, 'h009, 'h010, 'h013, 'h015, 'h018, 'h040, 'h044, 'h047, 'h048,
-                        'h050, 'h051, 'h052, 'h058, 'h060, 'h06E};
+                        'h049, 'h04A, 'h050, 'h051, 'h052, 'h058, 'h060, 'h06E};
     foreach (registers[index]) begin
       for (int be = 0; be < 16; be++) begin
         expect_write(registers[index], $urandom(), 4'(be), "register lanes");
@@ -772,6 +774,7 @@
       "csr_order": case_order();
       "csr_mixed": case_mixed();
       "csr_status": case_status();
+      "csr_back_to_back": case_back_to_back();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -25,7 +25,7 @@
     if (index == 'h005) return KIND_CMD;
     if (index == 'h008) return KIND_W1C;
     if (index inside {['h020 : 'h023]}) return KIND_WC;
-    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h048], ['h050 : 'h052], 'h058})
+    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04A], ['h050 : 'h052], 'h058})
       return KIND_RW;
     if (index inside {['h060 : 'h06E]}) return KIND_RW;
     return KIND_NONE;
@@ -42,6 +42,8 @@
       'h044, 'h045: return 32'hFFFFFF;
       'h047: return 32'hF;
       'h048: return {1'b1, 13'd0, 18'h3FFFF};
+      'h049: return 32'h3FFFF;
+      'h04A: return 32'hF;
       'h050: return {11'd0, 5'h1F, 3'd0, 5'h1F, 4'd0, 4'hF};
       'h051: return 32'h7F;
       'h052: return 32'hFFFF;
@@ -55,35 +57,43 @@
     endcase
   endfunction
 
-  // Step table after reset: GEAR0 to GEAR3 of each class (echo, NEXT, FEXT, FFE, DFE) in
-  // CANCEL, EQUALIZE and TRACK
-  int ref_step_table[5][3][4] = '{
-      '{'{10, 12, 14, 16}, '{16, 17, 18, 18}, '{18, 18, 18, 18}},
-      '{'{10, 12, 14, 16}, '{16, 17, 18, 18}, '{18, 18, 18, 18}},
-      '{'{31, 31, 31, 31}, '{12, 14, 16, 18}, '{18, 18, 18, 18}},
-      '{'{31, 31, 31, 31}, '{14, 16, 18, 20}, '{20, 20, 20, 20}},
-      '{'{31, 31, 31, 31}, '{11, 13, 15, 17}, '{17, 17, 17, 17}}
-  };
-
+  // Reset values that the start-up tuning moves come from the shared definitions,
+  // which regs_header holds against the register tables
   function automatic logic [31:0] ref_step_reset(int index);
-    logic [31:0] word = '0;
-    for (int gear = 0; gear < 4; gear++) word[8*gear+:8] = 8'(ref_step_table[index/3][index%3][gear]);
-    return word;
+    case (index)
+      0: return `SEC_STEP_RESET_0;
+      1: return `SEC_STEP_RESET_1;
+      2: return `SEC_STEP_RESET_2;
+      3: return `SEC_STEP_RESET_3;
+      4: return `SEC_STEP_RESET_4;
+      5: return `SEC_STEP_RESET_5;
+      6: return `SEC_STEP_RESET_6;
+      7: return `SEC_STEP_RESET_7;
+      8: return `SEC_STEP_RESET_8;
+      9: return `SEC_STEP_RESET_9;
+      10: return `SEC_STEP_RESET_10;
+      11: return `SEC_STEP_RESET_11;
+      12: return `SEC_STEP_RESET_12;
+      13: return `SEC_STEP_RESET_13;
+      default: return `SEC_STEP_RESET_14;
+    endcase
   endfunction
 
   function automatic logic [31:0] ref_reset(int index);
     case (index)
       'h004: return 32'h4C;
       'h018: return {16'h0100, 16'h01FF};
-      'h040: return 32'h18000;
-      'h041: return 32'h20000;
-      'h042: return 32'h08000;
-      'h043: return 32'h0F;
-      'h044: return 32'h000400;
-      'h045: return 32'h004000;
-      'h046: return 32'h01000;
-      'h047: return 32'hA;
+      'h040: return `SEC_CANCEL_LEN_RESET;
+      'h041: return `SEC_EQUALIZE_LEN_RESET;
+      'h042: return `SEC_GEAR_LEN_RESET;
+      'h043: return `SEC_CANCEL_CHECK_RESET;
+      'h044: return `SEC_MSE_EQ_RESET;
+      'h045: return `SEC_MSE_DIV_RESET;
+      'h046: return `SEC_DIV_COUNT_RESET;
+      'h047: return `SEC_MSE_CFG_RESET;
       'h048: return 32'h8000_0000;
+      'h049: return `SEC_FFE_INIT_RESET;
+      'h04A: return `SEC_FILT_CFG_RESET;
       'h050: return {16'h0010, 8'h08, 8'h0F};
       'h052: return 32'h0100;
       'h058: return {16'h0140, 16'h0000};

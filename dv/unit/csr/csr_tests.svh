@@ -309,6 +309,7 @@
   `include "csr_order.svh"
   `include "csr_traffic.svh"
   `include "csr_status.svh"
+  `include "csr_back_to_back.svh"
 
   // ---------------------------------------------------------------------
   // Run

@@ -157,6 +157,8 @@ module tb_csr #(
   logic [3:0] cfg_mse_leak;
   logic [17:0] cfg_ffe_hold;
   logic cfg_ffe_hold_en;
+  logic [17:0] cfg_ffe_init;
+  logic [`SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
   logic [3:0] cfg_timing_pairs;
   logic [4:0] cfg_kp_shift;
   logic [4:0] cfg_ki_shift;
@@ -227,6 +229,8 @@ module tb_csr #(
       .cfg_mse_leak           (cfg_mse_leak),
       .cfg_ffe_hold           (cfg_ffe_hold),
       .cfg_ffe_hold_en        (cfg_ffe_hold_en),
+      .cfg_ffe_init           (cfg_ffe_init),
+      .cfg_filt_shift         (cfg_filt_shift),
       .cfg_timing_pairs       (cfg_timing_pairs),
       .cfg_kp_shift           (cfg_kp_shift),
       .cfg_ki_shift           (cfg_ki_shift),
@@ -241,6 +245,7 @@ module tb_csr #(
       .cmd_capture            (cmd_capture),
       .mm_drain               (mm_drain),
       .init_busy              (init_busy),
+      .init_due               (1'b0),
       .capture_busy           (capture_busy),
       .timing_lock            (timing_lock),
       .adapt_frozen           (adapt_frozen),

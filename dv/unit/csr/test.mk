@@ -6,7 +6,7 @@ CSR_RTL   := rtl/sec_csr.v rtl/sec_csr_mm.v rtl/sec_csr_cmd.v rtl/sec_csr_reply.
 CSR_TB    := dv/unit/csr/tb_csr.sv dv/bfm/sec_avmm_master_bfm.sv dv/bfm/sec_avmm_monitor.sv
 CSR_DEPS  := $(CSR_RTL) $(CSR_TB) dv/unit/csr/csr_ref.svh dv/unit/csr/csr_tests.svh \
              dv/unit/csr/csr_cases.svh dv/unit/csr/csr_order.svh dv/unit/csr/csr_traffic.svh \
-             dv/unit/csr/csr_status.svh rtl/sec_defs.vh
+             dv/unit/csr/csr_status.svh dv/unit/csr/csr_back_to_back.svh rtl/sec_defs.vh
 CSR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
              -Irtl -Idv/unit/csr --x-assign unique --x-initial unique -j $(JOBS) \
              --top-module tb_csr -o Vtb_csr
@@ -15,7 +15,7 @@ CSR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint
 CSR_THP   := -GTHP=1 -GECHO_TAPS=64 -GNEXT_TAPS=32 -GFEXT_TAPS=8 -GFFE_TAPS=16 -GDFE_TAPS=8
 
 CSR_TESTS := csr_lint csr_random csr_errors csr_lanes csr_irq csr_clip csr_swap csr_swap_race \
-             csr_reset_req csr_reset csr_map csr_order csr_mixed csr_status \
+             csr_reset_req csr_reset csr_map csr_order csr_mixed csr_status csr_back_to_back \
              csr_thp_map csr_thp_random csr_thp_swap
 TESTS += $(CSR_TESTS)
 
@@ -52,6 +52,7 @@ CSR_SEED_csr_map       := 110
 CSR_SEED_csr_order     := 114
 CSR_SEED_csr_mixed     := 115
 CSR_SEED_csr_status    := 116
+CSR_SEED_csr_back_to_back := 117
 CSR_SEED_csr_thp_map   := 111
 CSR_SEED_csr_thp_random := 112
 CSR_SEED_csr_thp_swap  := 113

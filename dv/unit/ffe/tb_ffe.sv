@@ -15,7 +15,6 @@ module tb_ffe #(
   localparam int ALIGN = `SEC_GUARD_W + `SEC_FFE_COEF_FRAC - `SEC_RES_FRAC;
   localparam longint LIVE_MAX = (64'sd1 <<< (`SEC_LIVE_W - 1)) - 1;
   localparam longint LIVE_MIN = -(64'sd1 <<< (`SEC_LIVE_W - 1));
-  localparam longint UNITY = 64'sd1 <<< (`SEC_FFE_COEF_FRAC + `SEC_GUARD_W);
   localparam longint CLAMP = 64'sd1 <<< (`SEC_LIVE_W + 1);
   localparam int STRIDE = `SEC_FFE_TAPS;
   localparam int Q_W = `SEC_FFEQ_W;
@@ -51,6 +50,8 @@ module tb_ffe #(
   logic hold_en;
   logic [17:0] hold_value;
   logic init_en;
+  logic [17:0] init_value;
+  logic [`SEC_FILT_SHIFT_W-1:0] filt_shift;
   logic [17:0] coef_rd_data;
   logic res_valid;
   logic [PAIRS*`SEC_RES_W-1:0] res_data;
@@ -87,6 +88,8 @@ module tb_ffe #(
       .hold_en      (hold_en),
       .hold_value   (hold_value),
       .init_en      (init_en),
+      .init_value   (init_value),
+      .filt_shift   (filt_shift),
       .coef_rd_data (coef_rd_data),
       .res_valid    (res_valid),
       .res_data     (res_data),
@@ -143,6 +146,16 @@ module tb_ffe #(
   int zero_steps;
   int clamped_steps;
   int saturating_inits;
+  int init_values_off_reset;
+
+  // Filtered-error copies expected on live_q in the next cycle
+  longint copy_expect[PAIRS][STRIDE];
+  bit copy_known[PAIRS][STRIDE];
+  bit copy_due;
+  int copy_up[16];
+  int copy_down[16];
+  int copy_sat[16];
+  localparam int COPY_SHIFTS[5] = '{0, 4, 7, 10, 15};
 
   function automatic int beat_at(int c);
     if (c < BASE) return -1;
@@ -191,6 +204,42 @@ module tb_ffe #(
     v = rnd_signed(18);
     if ($urandom_range(0, 511) != 0) v = v >>> $urandom_range(6, 13);
     return v;
+  endfunction
+
+  // Fq = sat8((F + H) >>> S), H = 2^(S-1) or 0 for S = 0
+  function automatic longint filt_copy(longint coef, int shift, bit count);
+    longint value;
+    value = coef;
+    if (shift != 0) value += 64'sd1 <<< (shift - 1);
+    value = value >>> shift;
+    if (value > 127 || value < -128) begin
+      if (count) copy_sat[shift]++;
+      return (value > 127) ? 127 : -128;
+    end
+    if (count && (value <<< shift) > coef) copy_up[shift]++;
+    if (count && (value <<< shift) < coef) copy_down[shift]++;
+    return value;
+  endfunction
+
+  // Mostly the shifts the cases name, now and then any other
+  function automatic int pick_filt_shift();
+    int choice;
+    choice = $urandom_range(0, 5);
+    if (choice == 5) return $urandom_range(0, 15);
+    return COPY_SHIFTS[choice];
+  endfunction
+
+  // FFE_INIT values taken by inits, in turn close to the top, close to the
+  // bottom and anywhere. The top ones saturate the copy at every shift up to 10.
+  int init_draws;
+
+  function automatic longint pick_init_value();
+    init_draws++;
+    case (init_draws % 3)
+      1: return 131071 - $urandom_range(0, 511);
+      2: return -131072 + $urandom_range(0, 511);
+      default: return rnd_signed(18);
+    endcase
   endfunction
 
   function automatic void add_ovf(int c);
@@ -464,6 +513,8 @@ module tb_ffe #(
       end
     end
     init_en = init_plan.exists(c);
+    init_value = init_en ? 18'(pick_init_value()) : 18'(rnd_signed(18));
+    filt_shift = `SEC_FILT_SHIFT_W'(pick_filt_shift());
 
     hold_en = 1'b0;
     hold_value = $urandom();
@@ -547,20 +598,22 @@ module tb_ffe #(
       end
     end
 
-    // live_q carries the top byte of every live coefficient held in this cycle
-    checks++;
-    for (int p = 0; p < PAIRS; p++) begin
-      for (int k = 0; k < STRIDE; k++) begin
-        longint expect_q;
-        expect_q = (k < TAPS) ? ((live_ref[p][k] >>> (`SEC_LIVE_W - Q_W)) & 8'hff) : 0;
-        if ((k >= TAPS || live_known[p][k]) && live_q[Q_W*(STRIDE*p+k)+:Q_W] != expect_q[Q_W-1:0])
-          fail($sformatf(
-               "live_q pair %0d tap %0d: got %0d expected %0d",
-               p,
-               k,
-               live_q[Q_W*(STRIDE*p+k)+:Q_W],
-               expect_q
-               ));
+    // live_q carries the copies of the live coefficients and FILT_CFG.SHIFT of the cycle before
+    if (copy_due) begin
+      checks++;
+      for (int p = 0; p < PAIRS; p++) begin
+        for (int k = 0; k < STRIDE; k++) begin
+          if (copy_known[p][k] && sext(live_q[Q_W*(STRIDE*p+k)+:Q_W], Q_W) != copy_expect[p][k])
+            fail($sformatf(
+                 "live_q pair %0d tap %0d: got %0d expected %0d",
+                 p,
+                 k,
+                 sext(
+                     live_q[Q_W*(STRIDE*p+k)+:Q_W], Q_W
+                 ),
+                 copy_expect[p][k]
+                 ));
+        end
       end
     end
 
@@ -598,6 +651,18 @@ module tb_ffe #(
     for (int d = 0; d <= 3; d++) if (ovf_hist.exists(c - 6 + d)) return 1;
     return 0;
   endfunction
+
+  // Copies of the live values held in cycle c, due on live_q in c + 1
+  task automatic expect_copies(int c);
+    for (int p = 0; p < PAIRS; p++) begin
+      for (int k = 0; k < STRIDE; k++) begin
+        copy_known[p][k] = (k >= TAPS) || live_known[p][k];
+        copy_expect[p][k] = (k < TAPS) ?
+            filt_copy(live_ref[p][k] >>> GUARD, filt_shift, live_known[p][k]) : 0;
+      end
+    end
+    copy_due = 1;
+  endtask
 
   // Reference events at the end of cycle c
   task automatic advance(int c);
@@ -663,7 +728,7 @@ module tb_ffe #(
         end
 
         if (init_en) begin
-          live_ref[p][k]   = (k == PRE) ? UNITY : 0;
+          live_ref[p][k]   = (k == PRE) ? (sext(init_value, 18) <<< GUARD) : 0;
           live_known[p][k] = 1;
         end else if (hold_en && k == PRE - 1) begin
           live_ref[p][k]   = sext(hold_value, 18) <<< GUARD;
@@ -693,6 +758,7 @@ module tb_ffe #(
       any_exchange = 0;
       for (int k = 0; k < TAPS; k++) any_exchange |= exchange[k];
       inits++;
+      if (init_value != 18'(`SEC_FFE_INIT_RESET)) init_values_off_reset++;
       if (any_exchange) init_exchanges++;
       if (hold_en) init_holds++;
       if (updating) init_updates++;
@@ -893,6 +959,7 @@ module tb_ffe #(
       else if ((cyc >= 1 && cyc < 10 || cyc > reset_from && reset_from > 0) &&
                (res_valid || ffe_valid || coef_rd_data != '0))
         fail("output active in reset");
+      expect_copies(cyc);
       advance(cyc);
     end
 
@@ -904,7 +971,24 @@ module tb_ffe #(
     $display("steps used: zero %0d, clamped %0d; holds on an exchange %0d", zero_steps,
              clamped_steps, hold_exchanges);
 
+    for (int i = 0; i < 5; i++)
+    $display(
+        "FFE copies at shift %0d: rounded up %0d, down %0d, saturated %0d",
+        COPY_SHIFTS[i],
+        copy_up[COPY_SHIFTS[i]],
+        copy_down[COPY_SHIFTS[i]],
+        copy_sat[COPY_SHIFTS[i]]
+    );
+
     // The corner cases this run is for must have happened
+    if (init_values_off_reset == 0) fail("no init wrote a value other than the FFE_INIT reset");
+    // A shift of 0 cannot round, and one of 15 cannot saturate an 18-bit coefficient
+    foreach (COPY_SHIFTS[i]) begin
+      if (COPY_SHIFTS[i] != 0 && (copy_up[COPY_SHIFTS[i]] == 0 || copy_down[COPY_SHIFTS[i]] == 0))
+        fail($sformatf("no FFE copy rounded both ways at shift %0d", COPY_SHIFTS[i]));
+      if (COPY_SHIFTS[i] != 15 && copy_sat[COPY_SHIFTS[i]] == 0)
+        fail($sformatf("no FFE copy saturated at shift %0d", COPY_SHIFTS[i]));
+    end
     if (inits == 0 || init_exchanges == 0) fail("no init met an exchange");
     if (adapt && (init_holds == 0 || init_updates == 0 || saturating_inits == 0 ||
                   hold_exchanges == 0))

@@ -49,8 +49,12 @@ CASES = {
     "race_400": (0, 0, "moderate", "race"),
     "init_400": (0, 0, "moderate", "init"),
     "init_200": (1, 0, "moderate", "init"),
+    "rate_400_200": (0, 0, "moderate", "rate"),
+    "rate_200_400": (1, 0, "moderate", "rate"),
 }
 MID_RESET_CYCLES = 3
+# beats that keep the old cadence after a rate change, as a line that follows late
+RATE_LAG_BEATS = 5
 RACE_WORDS = 32
 
 TAIL_BOUND = 13 * 3 * (1 << (COEF_W - 1)) * 15
@@ -76,6 +80,7 @@ class Case:
         self.span = span
         self.rng = random.Random(seed)
         self.step = 2 if self.rate else 1
+        self.rate_change = None
         self.model = SlicerRef(taps, self.pam2)
         self.cycles = {}
         self.tables = {}
@@ -87,8 +92,17 @@ class Case:
         self.fext_epochs = [(0, self.zero_fext())]
 
     # Timeline
+    # With a rate change, beats before rate_change[1] keep the old step
     def beat(self, n):
-        return FIRST_BEAT + self.step * n
+        if self.rate_change is None or n < self.rate_change[1]:
+            return FIRST_BEAT + self.step * n
+        last_old = FIRST_BEAT + self.step * (self.rate_change[1] - 1)
+        return last_old + (3 - self.step) * (n - self.rate_change[1] + 1)
+
+    def rate_at(self, cycle):
+        if self.rate_change is not None and cycle >= self.beat(self.rate_change[0]):
+            return 1 - self.rate
+        return self.rate
 
     def mark_cycle(self, start):
         return self.beat(start - FFE_PRE) - (FFE_OUT_LAT - 1)
@@ -266,9 +280,13 @@ class Case:
         self.swaps.append((ignored, SWAP_TX))
 
         epoch2_end = m2 + 30 + (300 if self.span > 100 else 120)
+        # Zero taps across a rate change, so that the decisions it leaves
+        # undefined feed nothing back
+        if self.event == "rate":
+            set_b, masks_b = zero, None
         cycle = self.write_set(self.beat(m2 + 20), set_b, masks_b)
         s3, m3 = self.swap(max(cycle, self.beat(epoch2_end)) + 2, SWAP_BOTH)
-        self.fext_epochs.append((m3, self.random_fext()))
+        self.fext_epochs.append((m3, self.zero_fext() if self.event == "rate" else self.random_fext()))
         self.symbols = m3 + (300 if self.span > 100 else 120)
         epoch3_end = self.symbols - 60
 
@@ -285,8 +303,26 @@ class Case:
             self.symbols = m4 + 100
             epoch3_end = first - 40
 
+        # Rate change into running traffic. Decisions in the pipeline at the
+        # change and those on the old cadence after it are undefined. A swap
+        # at the new rate then brings in set A again with feedback.
+        windows = [(m2 + 30, s3 - 40), (m3 + 30, epoch3_end)]
+        if self.event == "rate":
+            change = m3 + (150 if self.span > 100 else 60)
+            switch = change + RATE_LAG_BEATS
+            self.rate_change = (change, switch)
+            killed = change
+            while killed > 0 and self.beat(killed - 1) + OUT_OFFSET + 2 >= self.beat(change):
+                killed -= 1
+            self.unknown = (killed, switch + 3)
+            cycle = self.write_set(self.beat(switch + 10), set_a)
+            _, m4 = self.swap(cycle + 2, SWAP_RX)
+            self.fext_epochs.append((m4, self.random_fext()))
+            self.symbols = m4 + (300 if self.span > 100 else 120)
+            windows = [(m2 + 30, s3 - 40), (m4 + 30, self.symbols - 60)]
+
         # Updates away from the swaps, as the adapter freezes around them
-        for first, last in ((m2 + 30, s3 - 40), (m3 + 30, epoch3_end)):
+        for first, last in windows:
             for n in range(first, last):
                 if rng.random() < 0.5:
                     continue
@@ -299,7 +335,7 @@ class Case:
                 self.updates[n] = (enable, negative, shift)
 
         if self.event == "init":
-            self.plan_inits(((m2 + 30, s3 - 40), (m3 + 30, epoch3_end)))
+            self.plan_inits(windows)
 
     def plan_inits(self, windows):
         """Initialization pulses inside the update windows, on beat and off
@@ -479,7 +515,7 @@ class Case:
             if cycle in update_at:
                 upd = self.updates[update_at[cycle]]
             fields = [
-                int(in_reset(cycle)), self.rate, self.pam2, valid, ffe, ftail, mark, swap_class,
+                int(in_reset(cycle)), self.rate_at(cycle), self.pam2, valid, ffe, ftail, mark, swap_class,
                 int(wr is not None), wr[1] if wr else rng.randrange(1 << 12),
                 wr[2] if wr else rng.randrange(1 << COEF_W), wr[3] if wr else rng.randrange(8),
                 int(rd is not None), rd[1] if rd else rng.randrange(2),

@@ -7,7 +7,7 @@ SLICER_RTL    := rtl/sec_slicer.v rtl/sec_slicer_bank.v rtl/sec_slicer_lane.v \
 SLICER_PY     := dv/unit/slicer/slicer_case.py dv/unit/slicer/slicer_ref.py dv/model/params.py
 SLICER_RAND   := +verilator+rand+reset+2
 SLICER_CASES  := pam16_400 pam16_200 pam2_400 pam2_200 full_400 full_200 reset_400 reset_200 \
-                 restart_400 restart_200 race_400 init_400 init_200
+                 restart_400 restart_200 race_400 init_400 init_200 rate_400_200 rate_200_400
 SLICER_SMALL  := pam16_400 pam16_200
 
 TESTS += slicer_lint slicer_ref $(addprefix slicer_,$(SLICER_CASES)) $(addprefix slicer_small_,$(SLICER_SMALL))
@@ -63,3 +63,5 @@ $(eval $(call SLICER_TEST,restart_200,40))
 $(eval $(call SLICER_TEST,race_400,41))
 $(eval $(call SLICER_TEST,init_400,42))
 $(eval $(call SLICER_TEST,init_200,43))
+$(eval $(call SLICER_TEST,rate_400_200,44))
+$(eval $(call SLICER_TEST,rate_200_400,45))

@@ -5,7 +5,7 @@ specification section Timing recovery."""
 import math
 import sys
 
-from timing_ref import (ACC_MOD, EQUALIZE, FRAC_W, GATE, LAT, PAIRS, TRACK, U_DELAY, Inputs,
+from timing_ref import (ACC_MOD, EQUALIZE, FRAC_W, FREQ_LIMIT, GATE, LAT, PAIRS, TRACK, U_DELAY, Inputs,
                         TimingRef, scale_round)
 
 failures = []
@@ -29,7 +29,7 @@ ref = TimingRef()
 first = [(5, -128 - 256 * 5, -5)] * PAIRS
 second = [(9, 832, 3)] * PAIRS
 ref._beat_terms(Inputs(decision=pack(first)[0]), pack(first)[1])
-terms = ref._beat_terms(Inputs(decision=pack(second)[0]), pack(second)[1])
+terms, _ = ref._beat_terms(Inputs(decision=pack(second)[0]), pack(second)[1])
 check("pair term of the example", terms[0], (64, True))
 check("gate of two levels", GATE, 512)
 
@@ -44,6 +44,8 @@ check("-0.75 rounds to -1", scale_round(-3, 11), ACC_MOD - 1)
 # 100 ppm: T of about 1,678 from I near 214,800 at KI_SHIFT 16
 check("T at 100 ppm", scale_round(214784, 16), 1678)
 check("100 ppm in accumulator units", round(1e-4 * (1 << 24)), 1678)
+check("lock frequency limit of 1/16 code per symbol", FREQ_LIMIT / (1 << FRAC_W), 1 / 16)
+check("lock frequency limit about 490 ppm", round(FREQ_LIMIT / (1e-6 * (1 << 24)), -1), 490)
 check("largest offset at KI_SHIFT 29 holds 100 ppm", 2.0 ** (23 - 29) >= 0.0128, True)
 check("largest offset at KI_SHIFT 30 does not", 2.0 ** (23 - 30) >= 0.0128, False)
 

@@ -7,12 +7,14 @@ TIMING_PY     := dv/unit/timing/timing_case.py dv/unit/timing/timing_check.py \
                  dv/unit/timing/timing_ref.py dv/model/params.py
 TIMING_RAND   := +verilator+rand+reset+2
 TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 modes_200 \
-                 integral_400 integral_200
+                 integral_400 integral_200 restart_400 restart_200
 TIMING_THP    := unit_400 unit_200 sat_400
 TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200
+TIMING_SPIN   := spin_400 spin_200 slip_400
 
 TESTS += timing_lint timing_ref $(addprefix timing_,$(TIMING_CASES)) \
          $(addprefix timing_thp_,$(TIMING_THP)) $(addprefix timing_,$(TIMING_CLOSED)) \
+         $(addprefix timing_,$(TIMING_SPIN)) \
          timing_x_400 timing_x_200
 
 .PHONY: test-timing_lint
@@ -62,6 +64,8 @@ $(eval $(call TIMING_TEST,modes_400,dfe,modes_400,77,0,--min taken=10000 --min m
 $(eval $(call TIMING_TEST,modes_200,dfe,modes_200,78,0,--min taken=5000 --min master_load=1000))
 $(eval $(call TIMING_TEST,integral_400,dfe,integral_400,86,0,--min taken=30000 --min wrap=10))
 $(eval $(call TIMING_TEST,integral_200,dfe,integral_200,87,0,--min taken=15000 --min wrap=10))
+$(eval $(call TIMING_TEST,restart_400,dfe,restart_400,90,0,--min lock_rise=10 --min closed=20))
+$(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --min closed=10))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
 $(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))
@@ -84,6 +88,21 @@ $(eval $(call TIMING_CLOSED_TEST,step_200,85,+rate=1 +ppm=100 +offset=90 +step_c
 # and a postcursor three times the cursor fades over about 1,000 symbols
 $(eval $(call TIMING_CLOSED_TEST,acquire_400,88,+rate=0 +ppm=100 +offset=-30 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +cycles=60000))
 $(eval $(call TIMING_CLOSED_TEST,acquire_200,89,+rate=1 +ppm=-100 +offset=35 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +noise_milli=300 +cycles=120000))
+
+# Offsets far past 100 ppm, where lock must never rise. At 1,500 and 2,000 ppm
+# the loop follows and turns the phase by about a fifth of a code a symbol,
+# and at 2,000 ppm with 400 MBd this seed's loop keeps slipping.
+define TIMING_SPIN_TEST
+.PHONY: test-timing_$(1)
+test-timing_$(1): $(TIMING_DIR)/dfe/Vtb_timing $(TIMING_PY)
+	$(TIMING_DIR)/dfe/Vtb_timing $(TIMING_RAND) +verilator+seed+$(2) +closed $(3) \
+	  +trace=$(TIMING_DIR)/$(1).trace
+	cd dv/unit/timing && $(PYTHON) timing_check.py $(abspath $(TIMING_DIR))/$(1).trace \
+	  --no-lock --min wrap=20 $(4)
+endef
+$(eval $(call TIMING_SPIN_TEST,spin_400,91,+rate=0 +ppm=1500 +offset=20 +cycles=40000,--min slewing=10000))
+$(eval $(call TIMING_SPIN_TEST,spin_200,96,+rate=1 +ppm=2000 +offset=-20 +cycles=80000,--min slewing=20000))
+$(eval $(call TIMING_SPIN_TEST,slip_400,92,+rate=0 +ppm=2000 +offset=20 +cycles=40000,--min outside=2000))
 
 # From an unknown power-up state, in Icarus because Verilator has no unknown values
 IVERILOG ?= iverilog

@@ -5,7 +5,7 @@ tb_timing to replay. timing_check.py judges the trace against the reference."""
 import argparse
 import random
 
-from timing_ref import EQUALIZE, PAIRS, TRACK, level_width, sec
+from timing_ref import EQUALIZE, GATE, PAIRS, TRACK, WAIT as LOCK_WAIT, level_width, sec
 
 IDLE = sec("ST_IDLE")
 INIT = sec("ST_INIT")
@@ -299,13 +299,43 @@ def case_integral(bench, rng, cycles):
             bench.run(rng.randint(5, 50), state=IDLE)
 
 
+def case_restart(bench, rng, cycles):
+    """The loop runs from the first cycle after reset with LOCK_CFG.WINDOW at 1,
+    so the lock wait counts from an average that must start at exactly 0. The
+    first beat sits far from its level, which closes its eye and its
+    successor's, and every later beat sits on its level with z of 0."""
+    per_beat = 2 if bench.rate else 1
+    first = []
+
+    def settled_decision():
+        beats = []
+        for p in range(PAIRS):
+            index = rng.randrange(16)
+            soft = 256 * (2 * index - 15)
+            if not first:
+                soft = max(-SOFT_MAX - 1, min(SOFT_MAX, soft + rng.choice([-1, 1]) * 4 * GATE))
+            beats.append((index, soft, 2 * index - 15))
+        first.append(True)
+        return beats
+
+    bench.source = settled_decision
+    while len(bench.lines) < cycles:
+        bench.run(rng.randint(1, 3), reset=1, state=IDLE)
+        bench.decisions = []
+        bench.sample_valid = [0] * (LAT + 1)
+        bench.beat = PRE
+        first.clear()
+        bench.run((LOCK_WAIT + 200) * per_beat, reset=0, state=EQUALIZE, master=0, pairs=0xF, window=1)
+        bench.run(300 * per_beat, state=TRACK)
+
+
 CASES = {"unit": case_unit, "lock": case_lock, "sat": case_sat, "modes": case_modes,
-         "integral": case_integral}
+         "integral": case_integral, "restart": case_restart}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, help="unit, lock, sat, modes or integral, then _400 or _200")
+    parser.add_argument("--case", required=True, help="unit, lock, sat, modes, integral or restart, then _400 or _200")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--cycles", type=int, default=60000)
     parser.add_argument("--thp", type=int, default=0)

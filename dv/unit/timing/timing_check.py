@@ -134,11 +134,23 @@ def judge_closed(header, rows, outputs):
     return problems, report
 
 
+def judge_spin(outputs):
+    """A loop that turns the phase or slips must never show lock."""
+    locked = [c for c, out in enumerate(outputs) if out[1]]
+    codes = [out[0] for out in outputs]
+    wraps = sum(1 for before, after in zip(codes, codes[1:]) if abs(after - before) > PHASES // 2)
+    report = {"lock_cycles": len(locked), "wraps": wraps}
+    problems = [f"lock claimed in cycle {locked[0]} while the phase turns"] if locked else []
+    return problems, report
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("trace")
     parser.add_argument("--min", action="append", default=[], metavar="STAT=COUNT",
                         help="least count of a reference event the run must show")
+    parser.add_argument("--no-lock", action="store_true",
+                        help="closed loop beyond the lock limits: lock must never rise")
     args = parser.parse_args()
 
     header, rows, complete = read_trace(args.trace)
@@ -158,7 +170,13 @@ def main():
         if stats.get(name, 0) < int(count):
             print(f"FAIL: only {stats.get(name, 0)} {name}, the case needs {count}")
             failed = True
-    if header.get("mode") == "closed":
+    if header.get("mode") == "closed" and args.no_lock:
+        problems, report = judge_spin(outputs)
+        print(f"closed loop: {report}")
+        for problem in problems:
+            print("FAIL:", problem)
+        failed = failed or bool(problems)
+    elif header.get("mode") == "closed":
         problems, report = judge_closed(header, rows, outputs)
         print(f"closed loop: {report}")
         for problem in problems:

@@ -18,6 +18,7 @@ GAIN = sec("TIMING_GAIN_SHIFT")
 LEAK = sec("TIMING_LOCK_LEAK")
 WAIT = sec("TIMING_LOCK_WAIT")
 GATE = sec("TIMING_GATE")
+FREQ_LIMIT = sec("TIMING_LOCK_FREQ")
 UPDATE = sec("TIMING_UPDATE")
 PAIRS_READ = sec("TIMING_PAIRS_READ")
 LAT = sec("LAT_CYCLES")
@@ -97,7 +98,7 @@ class TimingRef:
         self.clear_all()
         self.phase = 0
         self.stats = {"taken": 0, "closed": 0, "lock_rise": 0, "lost": 0, "ovf": 0, "wrap": 0,
-                      "master_load": 0, "undefined": 0}
+                      "master_load": 0, "undefined": 0, "slewing": 0, "outside": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -113,9 +114,11 @@ class TimingRef:
 
     # Detector
     def _beat_terms(self, inputs, level):
-        """Per pair (term, eye open on both beats), or None for the first beat."""
+        """Per pair (term, eye open on both beats), or None for the first beat,
+        and per pair whether the beat's own distance closes the eye."""
         terms = []
         current = []
+        closed = []
         for p in range(PAIRS):
             field = (inputs.decision >> (DEC_W * p)) & ((1 << DEC_W) - 1)
             soft = signed(field, SOFT_W)
@@ -124,11 +127,12 @@ class TimingRef:
             d = soft - 256 * level_a
             w = signed(level >> (self.level_w * p), self.level_w)
             current.append((d, w))
+            closed.append(abs(d) >= GATE)
             if self.history is not None:
                 d_before, w_before = self.history[p]
                 terms.append((d * w_before - d_before * w, abs(d) < GATE and abs(d_before) < GATE))
         self.history = current
-        return terms if len(terms) == PAIRS else None
+        return (terms if len(terms) == PAIRS else None), closed
 
     def step(self, inputs):
         """Outputs of this cycle, then the registers at its end."""
@@ -147,7 +151,10 @@ class TimingRef:
         # Pipeline reads of this cycle
         for beat in self.beats:
             age = self.cycle - beat["cycle"]
-            if age == PAIRS_DELAY and beat["terms"] is not None:
+            if age == PAIRS_DELAY and beat["terms"] is None:
+                # Without a term the eye is still closed by the beat's own distance
+                beat["open"] = not any(c for p, c in enumerate(beat["closed"]) if (inputs.pairs >> p) & 1)
+            elif age == PAIRS_DELAY:
                 chosen = [term for p, term in enumerate(beat["terms"]) if (inputs.pairs >> p) & 1]
                 beat["z"] = sum(t for t, _ in chosen)
                 beat["open"] = all(is_open for _, is_open in chosen)
@@ -155,8 +162,9 @@ class TimingRef:
             if age == KP_DELAY:
                 beat["prop"] = None if beat["z"] is None else scale_round(beat["z"], inputs.kp)
         if inputs.slc_valid:
-            terms = self._beat_terms(inputs, level_now if level_now is not None else 0)
-            self.beats.append({"cycle": self.cycle, "terms": terms, "z": None, "open": True, "prop": None})
+            terms, closed = self._beat_terms(inputs, level_now if level_now is not None else 0)
+            self.beats.append({"cycle": self.cycle, "terms": terms, "closed": closed, "z": None,
+                               "open": True, "prop": None})
         arriving = [b for b in self.beats if self.cycle - b["cycle"] == U_DELAY]
         self.beats = [b for b in self.beats if self.cycle - b["cycle"] < U_DELAY]
 
@@ -168,8 +176,11 @@ class TimingRef:
         # Lock, judged on the registers of this cycle
         high = 2 * inputs.window if self.lock else inputs.window
         level_avg = self.average >> LEAK
-        lock_next = int(run and self.count == WAIT and -high < level_avg < high)
+        inside = -high < level_avg < high
+        steady = -FREQ_LIMIT < signed(self.term, ACC_W) < FREQ_LIMIT
+        lock_next = int(run and self.count == WAIT and inside and steady)
         lost_next = int(self.lock and run and not lock_next)
+        self.stats["slewing"] += int(run and self.count == WAIT and inside and not steady)
 
         phase = self.phase
         integrator, term, average, count, ovf = self.integrator, self.term, self.average, self.count, 0
@@ -187,7 +198,8 @@ class TimingRef:
             integrator = min(max(total, INT_MIN), INT_MAX)
             ovf = int(integrator != total)
             average = self.average + z - (self.average >> LEAK)
-            count = min(self.count + 1, WAIT)
+            count = min(self.count + 1, WAIT) if inside else 0
+            self.stats["outside"] += int(not inside)
             self.stats["taken"] += 1
             if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
                 self.stats["wrap"] += 1

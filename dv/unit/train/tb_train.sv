@@ -9,7 +9,7 @@ module tb_train;
   parameter MAX_CYCLES = 1000000;
 
   localparam PAIRS = `SEC_PAIRS;
-  localparam POWER_W = 31;
+  localparam POWER_W = 31 + `SEC_MON_FRAC;
 
   reg clk = 1'b0;
   always #1.25 clk = ~clk;
@@ -80,6 +80,7 @@ module tb_train;
       .train_state     (train_state),
       .train_gear      (train_gear),
       .init_busy       (init_busy),
+      .init_due        (),
       .init_start      (init_start),
       .train_fail      (train_fail),
       .diverge         (diverge),
@@ -107,7 +108,7 @@ module tb_train;
   string                         tag;
   reg [31:0] k_cancel, k_equalize, k_gear, k_check, k_eq, k_div, k_count, k_leak, k_flags;
   reg [31:0] c_ctl;
-  reg [127:0] word_mse, word_snr, word_raw, word_res;
+  reg [255:0] word_mse, word_snr, word_raw, word_res;
 
   integer errors = 0;
   integer cycle = 0;
@@ -164,7 +165,7 @@ module tb_train;
   endtask
 
   // A field of "-" keeps the previous expectation
-  task automatic read_word(inout reg [127:0] word);
+  task automatic read_word(inout reg [255:0] word);
     string text;
     if ($fscanf(fd, "%s", text) != 1) $fatal(1, "case file ends inside cycle %0d", cycle);
     if (text != "-") void'($sscanf(text, "%h", word));

@@ -3,11 +3,12 @@ TRAIN_DIR    := $(BUILD)/train
 TRAIN_VFLAGS := --binary --timing --assert -Irtl -Wno-lint -Wno-style -j $(JOBS) \
                 --x-assign unique --x-initial unique
 TRAIN_RTL    := rtl/sec_train.v rtl/sec_train_monitor.v rtl/checkers/sec_train_chk.sv
-TRAIN_PY     := dv/unit/train/train_case.py dv/unit/train/train_ref.py dv/model/params.py
+TRAIN_PY     := dv/unit/train/train_case.py dv/unit/train/train_ref.py dv/model/params.py \
+                dv/model/sequencer.py
 TRAIN_RAND   := +verilator+rand+reset+2
 TRAIN_CASES  := unit_400 unit_200 roles_400 roles_200 checks_400 checks_200 diverge_400 \
                 diverge_200 rate_400 rate_200 swap_400 swap_200 corner_400 corner_200 \
-                reset_400 reset_200
+                reset_400 reset_200 floor_400 floor_200
 
 TESTS += train_lint $(addprefix train_,$(TRAIN_CASES)) train_small_unit_400
 
@@ -52,6 +53,10 @@ $(eval $(call TRAIN_TEST,corner_400,63))
 $(eval $(call TRAIN_TEST,corner_200,64))
 $(eval $(call TRAIN_TEST,reset_400,65))
 $(eval $(call TRAIN_TEST,reset_200,66))
+
+# Residuals and errors below the floor the averages had without fraction bits
+$(eval $(call TRAIN_TEST,floor_400,68))
+$(eval $(call TRAIN_TEST,floor_200,69))
 
 .PHONY: test-train_small_unit_400
 test-train_small_unit_400: $(TRAIN_DIR)/small/Vtb_train $(TRAIN_PY)

@@ -15,6 +15,7 @@ ING_LAT = sec("ING_LAT")
 RES_LAT = ING_LAT + 1
 SLC_LAT = sec("LAT_CYCLES")
 CFG_FIELDS = [f.name for f in fields(Config)]
+POWER_W = 31 + sec("MON_FRAC")
 
 
 def pack(values, width):
@@ -158,7 +159,7 @@ class Bench:
                   shown.train_done << 10 | compare << 11)
         words = []
         for name, values, width in (("mse", shown.mse, 24), ("snr", shown.snr, 16),
-                                    ("raw", shown.raw, 31), ("res", shown.res, 31)):
+                                    ("raw", shown.raw, POWER_W), ("res", shown.res, POWER_W)):
             word = pack(values, width)
             words.append("-" if self.last_expect.get(name) == word else "%x" % word)
             self.last_expect[name] = word
@@ -586,7 +587,47 @@ def case_unit(bench, cycles=150000):
                "deferred", "train_done")
 
 
+def case_floor(bench):
+    """Residuals and errors whose squares sit below 2^LEAK. Without the eight
+    fraction bits the averages never left 0 for them."""
+    base(bench)
+    bench.policy = None
+    bench.amp = {"raw": 0, "res": 0, "err": 0}
+    bench.set(mse_leak=10, cancel_len=4000, equalize_len=4000, cancel_check=10, master=1,
+              auto_retrain=0)
+
+    # CANCEL: a residual of 3 against a sample of 20 fails at a check shift of 10, and 0 passes
+    for res, expect_pass in ((3, False), (0, True), (-3, False)):
+        bench.fixed = {"raw": [20, -20], "res": [res, -res], "err": [0]}
+        bench.start()
+        bench.run(2)
+        bench.run_to_state(CANCEL)
+        bench.run_until(lambda s: s.state != CANCEL, 20000, "CANCEL end")
+        if (bench.ref.shown.state == QUIET) != expect_pass:
+            raise SystemExit(f"case generation: CANCEL with r={res} went the wrong way")
+        if res and bench.ref.res_avg[0] == 0:
+            raise SystemExit("case generation: the residual never reached the average")
+        bench.run(20)
+
+    # EQUALIZE: errors of 3 leave an MSE of 5 to 9, which fails MSE_EQ 5 and passes 0x400
+    bench.set(master=0, cancel_check=8)
+    for thresh, expect_pass in ((5, False), (0x400, True)):
+        bench.fixed = {"raw": [3000], "res": [0], "err": [3, -3]}
+        bench.set(mse_eq=thresh)
+        bench.start()
+        bench.run(2)
+        bench.run_to_state(EQUALIZE, 30000)
+        bench.run_until(lambda s: s.state != EQUALIZE, 30000, "EQUALIZE end")
+        if (bench.ref.shown.state == TRACK) != expect_pass:
+            raise SystemExit(f"case generation: EQUALIZE with MSE_EQ {thresh} went the wrong way")
+        if not 0 < bench.ref.shown.mse[0] < 10:
+            raise SystemExit(f"case generation: MSE {bench.ref.shown.mse[0]} for errors of 3")
+        bench.run(300)
+    bench.need("CANCEL:fail", "EQUALIZE:fail", "CANCEL>QUIET", "EQUALIZE>TRACK")
+
+
 CASES = {
+    "floor": case_floor,
     "roles": case_roles,
     "checks": case_checks,
     "diverge": case_diverge,

@@ -7,7 +7,10 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 from params import PAIRS, sec  # noqa: E402
+# The monitor arithmetic is the reference model's own
+from dv.model.sequencer import leak, mse_code  # noqa: E402
 
 IDLE = sec("ST_IDLE")
 INIT = sec("ST_INIT")
@@ -138,8 +141,8 @@ class TrainRef:
             self.landing.append((self.cycle + MSE_LAND, "mse", squares))
 
     @staticmethod
-    def _leaky(average, sample, leak):
-        return average + ((sample - average) >> leak)
+    def _leaky(average, sample, shift):
+        return leak(average, sample, shift)
 
     def _land(self, cfg, next_state):
         """Updates that land in the next cycle, with LEAK as it stands now."""
@@ -161,7 +164,7 @@ class TrainRef:
                 self.res_avg = [self._leaky(a, x, cfg.mse_leak) for a, x in zip(self.res_avg, res)]
 
     def _mse(self):
-        return [min(a, MSE_MAX) for a in self.m_avg]
+        return [mse_code(a) for a in self.m_avg]
 
     # Sequencer
     def _phase_len(self, cfg, state):
@@ -178,7 +181,7 @@ class TrainRef:
             if state != TRACK:
                 self.run[p] = 0
             elif self.landed_m:
-                if min(self.m_avg[p], MSE_MAX) > cfg.mse_div:
+                if mse_code(self.m_avg[p]) > cfg.mse_div:
                     self.run[p] += 1
                     if self.run[p] >= max(cfg.div_count, 1):
                         hit = True
