@@ -412,5 +412,6 @@ module sec_tb #(
   `include "sec_tb_irq.svh"
   `include "sec_tb_diag.svh"
   `include "sec_tb_thp.svh"
+  `include "sec_tb_adaptcfg.svh"
 
 endmodule

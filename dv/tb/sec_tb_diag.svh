@@ -315,6 +315,111 @@ task automatic test_diag_reflections(string name, int rate);
   test_end(name);
 endtask
 
+// Two CMD beats taken exactly gap cycles apart, with CAPTURE_CFG rewritten
+// unchanged in between. Nothing else may be queued, so each beat is judged
+// in the cycle it is taken.
+task automatic diag_command_pair(logic [31:0] first, logic [31:0] second, int gap, logic [31:0] capture_cfg,
+                                 logic [1:0] second_response, string what);
+  int first_id, second_id, filler_id;
+  wait (mm_jobs.size() == 0 && mm_jobs_done == mm_jobs_issued);
+  u_mm.wait_idle();
+  u_mm.issue_write(`SEC_REG_CMD, first, 4'hf, first_id);
+  for (int slot = 1; slot < gap; slot++) u_mm.issue_write(`SEC_REG_CAPTURE_CFG, capture_cfg, 4'hf, filler_id);
+  u_mm.issue_write(`SEC_REG_CMD, second, 4'hf, second_id);
+  u_mm.wait_done(second_id);
+  if (u_mm.taken_cycle[second_id] - u_mm.taken_cycle[first_id] != longint'(gap))
+    fail($sformatf("%s: commands taken in cycles %0d and %0d", what, u_mm.taken_cycle[first_id],
+                   u_mm.taken_cycle[second_id]));
+  if (u_mm.result_resp[first_id][0] !== `SEC_RESP_OKAY)
+    fail($sformatf("%s: first command answered %b", what, u_mm.result_resp[first_id][0]));
+  if (u_mm.result_resp[second_id][0] !== second_response)
+    fail($sformatf("%s: second command answered %b, expected %b", what, u_mm.result_resp[second_id][0],
+                   second_response));
+endtask
+
+// A second capture or swap judged while an accepted one has yet to act is
+// refused, so exactly one packet or one swap comes of each pair.
+task automatic test_capture_back_to_back(string name, int rate);
+  logic [31:0] capture = 32'd1 << `SEC_CMD_CAPTURE;
+  logic [31:0] swap = diag_swap_command(`SEC_SWAP_RX);
+  logic [31:0] start = 32'd1 << `SEC_CMD_START;
+  logic [31:0] status;
+  int unsigned sent_before;
+  test_begin({name, ".trace"});
+  training_line("mid", rate);
+  training_short(DIAG_CANCEL_BEATS);
+  mm_write(`SEC_REG_GEAR_LEN, 32'h0);
+  step_write(CLASS_ECHO, ROW_CANCEL, DIAG_CANCEL_SHIFT);
+  step_write(CLASS_NEXT, ROW_CANCEL, DIAG_CANCEL_SHIFT);
+  ctrl_write(ctrl_training(rate, 1'b1, 1'b1));
+  mm_write(`SEC_REG_IRQ_ENABLE, (32'd1 << `SEC_IRQ_CAPTURE_DONE) | (32'd1 << `SEC_IRQ_SWAP_DONE));
+  stream_start();
+  training_start();
+  wait_state(`SEC_ST_CANCEL, 8 + FLUSH + 100);
+  wait_beats(500);
+  u_diag_sink.ready_pattern = 0;
+  u_diag_sink.backpressure_percent = 30;
+
+  // CAPTURE after CAPTURE, one to three cycles apart
+  for (int gap = 1; gap <= 3; gap++) begin
+    int first = 7 * gap;
+    int count = 5 + 6 * gap;
+    string what = $sformatf("CAPTURE %0d cycles after a CAPTURE", gap);
+    sent_before = u_diag_sink.packets;
+    mm_write(`SEC_REG_CAPTURE_CFG, diag_capture_cfg(gap, first, count));
+    u_diag_sink.expected_headers.push_back(diag_header(gap, first, count));
+    u_diag_sink.packets_expected++;
+    diag_command_pair(capture, capture, gap, diag_capture_cfg(gap, first, count), `SEC_RESP_SLVERR, what);
+    diag_capture_finish(sent_before, what);
+    diag_done_cleared(what);
+    wait_beats(60);
+  end
+
+  // SWAP after CAPTURE, one and two cycles apart
+  for (int gap = 1; gap <= 2; gap++) begin
+    string what = $sformatf("SWAP %0d cycles after a CAPTURE", gap);
+    sent_before = u_diag_sink.packets;
+    mm_write(`SEC_REG_CAPTURE_CFG, diag_capture_cfg(0, 3, 40));
+    u_diag_sink.expected_headers.push_back(diag_header(0, 3, 40));
+    u_diag_sink.packets_expected++;
+    diag_command_pair(capture, swap, gap, diag_capture_cfg(0, 3, 40), `SEC_RESP_SLVERR, what);
+    mm_read(`SEC_REG_STATUS, status);
+    if (status[`SEC_STAT_SWAP_PENDING]) fail($sformatf("%s: refused swap shows SWAP_PENDING", what));
+    diag_capture_finish(sent_before, what);
+    diag_done_cleared(what);
+    wait_beats(60);
+  end
+
+  // CAPTURE and SWAP right after SWAP
+  sent_before = u_diag_sink.packets;
+  diag_command_pair(swap, capture, 1, diag_capture_cfg(0, 3, 40), `SEC_RESP_SLVERR, "CAPTURE right after a SWAP");
+  swap_wait_done();
+  diag_command_pair(swap, swap, 1, diag_capture_cfg(0, 3, 40), `SEC_RESP_SLVERR, "SWAP right after a SWAP");
+  swap_wait_done();
+  mm_read(`SEC_REG_STATUS, status);
+  if (status[`SEC_STAT_SWAP_PENDING] || status[`SEC_STAT_CAPTURE_BUSY])
+    fail("a refused command left SWAP_PENDING or CAPTURE_BUSY");
+  if (u_diag_sink.packets != sent_before) fail("a capture refused during a swap sent a packet");
+  wait_beats(60);
+
+  // SWAP right after START, then START right after SWAP, which waits for the swap
+  diag_command_pair(start, swap, 1, diag_capture_cfg(0, 3, 40), `SEC_RESP_SLVERR, "SWAP right after a START");
+  wait (train_state !== `SEC_ST_CANCEL);
+  wait_state(`SEC_ST_CANCEL, 8 + FLUSH + 100);
+  wait_beats(200);
+  diag_command_pair(swap, start, 1, diag_capture_cfg(0, 3, 40), `SEC_RESP_OKAY, "START right after a SWAP");
+  mm_read(`SEC_REG_STATUS, status);
+  if (!status[`SEC_STAT_SWAP_PENDING]) fail("swap ended before its START was checked");
+  swap_wait_done();
+  wait (train_state !== `SEC_ST_CANCEL);
+  wait_state(`SEC_ST_CANCEL, 8 + FLUSH + 100);
+  wait_beats(200);
+
+  stream_stop();
+  check_counts();
+  test_end(name);
+endtask
+
 task automatic run_diag_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -323,6 +428,7 @@ task automatic run_diag_test(string name, output bit found);
     name == "top_diag_reflections_full": test_diag_reflections(name, 200);
     name == "top_impulse_diag_400": test_impulse_diag(name, 400);
     name == "top_impulse_diag_200": test_impulse_diag(name, 200);
+    name == "top_capture_back_to_back": test_capture_back_to_back(name, 400);
     default: found = 1'b0;
   endcase
 endtask

@@ -24,11 +24,11 @@ logic [`SEC_MM_ADDR_W-1:0] unmapped_probe[] = '{
 
 // Step table after reset, STEP_c_h at index 3c + h, GEAR0 in the low byte
 logic [31:0] step_reset[`SEC_STEP_REGS] = '{
-    32'h100e_0c0a, 32'h1212_1110, 32'h1212_1212,
-    32'h100e_0c0a, 32'h1212_1110, 32'h1212_1212,
-    32'h1f1f_1f1f, 32'h1210_0e0c, 32'h1212_1212,
-    32'h1f1f_1f1f, 32'h1412_100e, 32'h1414_1414,
-    32'h1f1f_1f1f, 32'h110f_0d0b, 32'h1111_1111
+    32'h1310_0e0b, 32'h1515_151f, 32'h1515_1515,
+    32'h1310_0e0b, 32'h1515_151f, 32'h1515_1515,
+    32'h1f1f_1f1f, 32'h1312_111f, 32'h1414_1414,
+    32'h1f1f_1f1f, 32'h1715_1314, 32'h1818_1717,
+    32'h1f1f_1f1f, 32'h1110_0e0d, 32'h1212_1211
 };
 
 function automatic void reg_add(logic [`SEC_MM_ADDR_W-1:0] address, string name,
@@ -59,15 +59,17 @@ function automatic void reg_table_build();
     reg_add(`SEC_REG_MSE0 + p, $sformatf("MSE_%0d", p), REG_RO, 32'h0, 32'h00ff_ffff);
   end
   reg_add(`SEC_REG_CLIP_CFG, "CLIP_CFG", REG_RW, 32'h0100_01ff, 32'hffff_01ff);
-  reg_add(`SEC_REG_CANCEL_LEN, "CANCEL_LEN", REG_RW, 32'h0001_8000, 32'h000f_ffff);
-  reg_add(`SEC_REG_EQUALIZE_LEN, "EQUALIZE_LEN", REG_RW, 32'h0002_0000, 32'h000f_ffff);
-  reg_add(`SEC_REG_GEAR_LEN, "GEAR_LEN", REG_RW, 32'h0000_8000, 32'h000f_ffff);
-  reg_add(`SEC_REG_CANCEL_CHECK, "CANCEL_CHECK", REG_RW, 32'h0000_000f, 32'h0000_001f);
-  reg_add(`SEC_REG_MSE_EQ, "MSE_EQ_THRESH", REG_RW, 32'h0000_0400, 32'h00ff_ffff);
-  reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, 32'h0000_4000, 32'h00ff_ffff);
+  reg_add(`SEC_REG_CANCEL_LEN, "CANCEL_LEN", REG_RW, 32'h0002_0000, 32'h000f_ffff);
+  reg_add(`SEC_REG_EQUALIZE_LEN, "EQUALIZE_LEN", REG_RW, 32'h0001_4000, 32'h000f_ffff);
+  reg_add(`SEC_REG_GEAR_LEN, "GEAR_LEN", REG_RW, 32'h0000_4000, 32'h000f_ffff);
+  reg_add(`SEC_REG_CANCEL_CHECK, "CANCEL_CHECK", REG_RW, 32'h0000_0007, 32'h0000_001f);
+  reg_add(`SEC_REG_MSE_EQ, "MSE_EQ_THRESH", REG_RW, 32'h0000_5000, 32'h00ff_ffff);
+  reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, 32'h0001_0000, 32'h00ff_ffff);
   reg_add(`SEC_REG_DIV_COUNT, "DIV_COUNT", REG_RW, 32'h0000_1000, 32'h000f_ffff);
   reg_add(`SEC_REG_MSE_CFG, "MSE_CFG", REG_RW, 32'h0000_000a, 32'h0000_000f);
   reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'h8000_0000, 32'h8003_ffff);
+  reg_add(`SEC_REG_FFE_INIT, "FFE_INIT", REG_RW, 32'h0000_1400, 32'h0003_ffff);
+  reg_add(`SEC_REG_FILT_CFG, "FILT_CFG", REG_RW, 32'h0000_0007, 32'h0000_000f);
   reg_add(`SEC_REG_TIMING_CFG, "TIMING_CFG", REG_RW, 32'h0010_080f, 32'h001f_1f0f);
   reg_add(`SEC_REG_PHASE_CFG, "PHASE_CFG", REG_RW, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_LOCK_CFG, "LOCK_CFG", REG_RW, 32'h0000_0100, 32'h0000_ffff);

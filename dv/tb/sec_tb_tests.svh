@@ -83,6 +83,12 @@ task automatic impulse_run(int rate, int unsigned seed, bit skew, output int lat
     held = bulk[target];
     bulk[target] = bulk[latest];
     bulk[latest] = held;
+
+    // The latest pair is the only one at its setting
+    if (skew) begin
+      if (bulk[target] == 31) bulk[target] = 30;
+      for (int p = 0; p < PAIRS; p++) if (p != target && bulk[p] == bulk[target]) bulk[p]++;
+    end
   end
   for (int p = 0; p < PAIRS; p++) begin
     if (bulk[p] < smallest) smallest = bulk[p];
@@ -394,11 +400,34 @@ task automatic test_gap(string name, string cable, int rate);
   test_end(name);
 endtask
 
-task automatic run_test();
-  string name;
-  if (!$value$plusargs("test=%s", name)) $fatal(1, "no +test=<name>");
+// We run every group of tests in a process of its own. Verilator inlines each
+// task at every call, and a single process for all tests became one C++
+// function that took g++ most of the build. A group that does not know the
+// test counts itself out, and when all have, the name is unknown.
+localparam int TEST_GROUPS = 8;
+string test_name;
+bit test_chosen = 1'b0;
+int test_groups_declined = 0;
+
+`define SEC_TB_TEST_GROUP(run_group) \
+  initial begin \
+    bit found; \
+    wait (test_chosen); \
+    run_group(test_name, found); \
+    if (!found) test_groups_declined++; \
+  end
+
+initial begin
+  if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=<name>");
   void'($value$plusargs("cases=%s", cases_dir));
   void'($value$plusargs("max_cycles=%d", max_cycles));
+  test_chosen = 1'b1;
+  wait (test_groups_declined == TEST_GROUPS);
+  $fatal(1, "unknown test %s", test_name);
+end
+
+task automatic run_line_test(string name, output bit found);
+  found = 1'b1;
   case (1'b1)
     name == "top_frozen_short_400": test_frozen(name, "short", 400, 3000);
     name == "top_frozen_short_200": test_frozen(name, "short", 200, 3000);
@@ -418,6 +447,13 @@ task automatic run_test();
     name == "top_regs": test_regs(name);
     name == "top_cadence_irq": test_cadence_irq(name);
     name == "top_gap_400": test_gap(name, "mid", 400);
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_train_test(string name, output bit found);
+  found = 1'b1;
+  case (1'b1)
     name == "top_adapt_400": test_adapt(name, 400, 1'b1, 4000, 14);
     name == "top_adapt_200": test_adapt(name, 200, 1'b0, 4000, 0);
     name == "top_adapt_400_full": test_adapt(name, 400, 1'b1, 8000, 16);
@@ -427,16 +463,16 @@ task automatic run_test();
     name == "top_swap_adapt_400": test_swap_adapt(name, 400, 1'b1);
     name == "top_swap_adapt_200": test_swap_adapt(name, 200, 1'b0);
     name == "top_train_short": test_train_short(name, 400);
-    default: begin
-      bit found = 1'b0;
-      run_startup_test(name, found);
-      if (!found) run_track_test(name, found);
-      if (!found) run_irq_test(name, found);
-      if (!found) run_diag_test(name, found);
-      if (!found) run_thp_test(name, found);
-      if (!found) $fatal(1, "unknown test %s", name);
-    end
+    default: found = 1'b0;
   endcase
 endtask
 
-initial run_test();
+// One line per group, and TEST_GROUPS counts them
+`SEC_TB_TEST_GROUP(run_line_test)
+`SEC_TB_TEST_GROUP(run_train_test)
+`SEC_TB_TEST_GROUP(run_startup_test)
+`SEC_TB_TEST_GROUP(run_track_test)
+`SEC_TB_TEST_GROUP(run_irq_test)
+`SEC_TB_TEST_GROUP(run_diag_test)
+`SEC_TB_TEST_GROUP(run_thp_test)
+`SEC_TB_TEST_GROUP(run_adaptcfg_test)

@@ -149,9 +149,9 @@ endtask
 // the detector pairs start together, because the phase is held before that.
 // With +master the same run is made in master mode, where the loop does not
 // run, to tell the loop's share in a failure from that of adaptation.
+// The cancellers keep their reset TRACK steps, because at a step of 14 the
+// loaded set drifts away within a few thousand beats even at a fixed phase.
 task automatic track_from_set(int ppm);
-  step_write(CLASS_ECHO, ROW_TRACK, 14);
-  step_write(CLASS_NEXT, ROW_TRACK, 14);
   training_to_track("mid", 400, $test$plusargs("master"));
   set_swap_in();
   u_interp.offset_ppm = ppm;
@@ -187,7 +187,9 @@ task automatic phase_step_check(int codes, string what);
   lock_lost_clear();
   u_interp.phase_step(codes);
   phase_watch_start();
-  lock_wait(STEP_SPAN, what, lock_beats);
+  // A step that drops lock needs SEC_TIMING_LOCK_WAIT decisions in a row
+  // inside the window once the average has settled
+  lock_wait(2 * STEP_SPAN, what, lock_beats);
   phase_report($sformatf("%s, until lock", what));
   lock_lost_clear();
   phase_watch_start();
@@ -220,8 +222,6 @@ task automatic test_track_step_after_cancel(string name, int codes);
   int lock_beats;
   test_begin({name, ".trace"});
   max_cycles = 4 * STARTUP_BEATS;
-  step_write(CLASS_ECHO, ROW_TRACK, 14);
-  step_write(CLASS_NEXT, ROW_TRACK, 14);
   training_line("mid", 400);
   training_short(PHASE_BEATS);
   step_write(CLASS_FFE, ROW_TRACK, 24);
@@ -237,8 +237,10 @@ task automatic test_track_step_after_cancel(string name, int codes);
   phase_report("EQUALIZE after the step");
   swap_request(`SEC_SWAP_RX);
   swap_wait_done();
+  // The eye gate lets few EQUALIZE decisions through, so lock may wait for
+  // SEC_TIMING_LOCK_WAIT decisions in a row taken in TRACK
   phase_watch_start();
-  lock_hold(STEP_SPAN, TRACK_SETTLE, "TRACK", lock_beats);
+  lock_hold(2 * STEP_SPAN, STEP_SPAN + TRACK_SETTLE, "TRACK", lock_beats);
   phase_report("TRACK");
   if (phase_mean() > 3.0 || phase_mean() < -3.0)
     fail($sformatf("sampling position %0.2f codes in TRACK, the set was made at 0", phase_mean()));

@@ -618,6 +618,8 @@ task automatic test_filtered_error(string name);
   u_cable.far_single_tap(3, int'($floor(real'(longint'(1) << u_cable.shift) *
                                         real'(1 << `SEC_GAIN_FRAC) / (0.6 * FE_GAIN) + 0.5)));
   training_short(PHASE_BEATS);
+  // FFE taps of 0.6 and 1 fit the 8-bit copy of the filter only at shift 10
+  mm_write(`SEC_REG_FILT_CFG, 32'd10);
   step_write(CLASS_ECHO, ROW_TRACK, FE_SHIFT);
   step_write(CLASS_FEXT, ROW_TRACK, 31);
   step_write(CLASS_FFE, ROW_TRACK, 31);
