@@ -29,7 +29,8 @@ Unit tests
        read burst, a burst begun under the allowance after ``reset_req``;
        reset under traffic; an access in the first cycle after reset;
        mixed read and write throughput (``csr_mixed``); status inputs and
-       event timing (``csr_status``)
+       event timing (``csr_status``); commands judged against accepted
+       commands that have not acted yet (``csr_back_to_back``)
      - in place
    * - sec_ingress, sec_txhist
      - trim, rounding, saturation and clip; bulk delay with skew at both
@@ -42,11 +43,14 @@ Unit tests
      - in place
    * - sec_ffe, sec_fext
      - residual, FFE output and latency, in-place update, first precursor
-       hold, swap index; FEXT tables and tail alignment, swap of each lag
+       hold, swap index, the rounded and saturated 8-bit copy of every tap
+       at shifts 0 to 15, INIT at a programmed main tap; FEXT tables and tail
+       alignment, swap of each lag
      - in place
    * - sec_slicer
      - the DFE loop against the reference at both rates, PAM2 and PAM16,
-       saturation flags, the swap at M, the update path
+       saturation flags, the swap at M, the update path, a rate change in
+       running traffic each way
      - in place
    * - sec_adapt
      - every group write, FFE and DFE enable, shift and init pulse against a
@@ -58,11 +62,14 @@ Unit tests
    * - sec_train
      - phase order for master and slave, QUIET turn, CANCEL ratio check,
        MSE checks, divergence, rate change forcing a retrain, a retrain
-       deferred by a swap, every monitor and SNR value each cycle
+       deferred by a swap, every monitor and SNR value each cycle, residuals
+       below the floor of an average without fraction bits
      - in place
    * - sec_timing
      - detector, loop filter and lock against a reference; lock under a
-       100 ppm offset and phase steps in a closed loop; saturation and wraps
+       100 ppm offset and phase steps in a closed loop; saturation and wraps;
+       no lock while the phase turns at 1,500 and 2,000 ppm, following or
+       slipping; the lock wait restarted from the first cycle after reset
      - in place
    * - sec_diag
      - capture with the hold, packet format, every ``empty`` value, wrap,
@@ -116,6 +123,17 @@ Top-level tests
        adaptation, a clip burst during a swap, and a receive swap while
        adapting with the wavefront assertion bound, all against the model
      - in place
+   * - top_ffe_init, top_filt_shift
+     - ``FFE_INIT`` and ``FILT_CFG`` reset values; INIT writing a programmed
+       main tap, with writes landing on both sides of cycle I + 4; echo
+       adaptation at ``FILT_CFG.SHIFT`` 4, 7 and 10 with FFE copies that
+       round both ways and saturate
+     - in place
+   * - top_monitor_floor, top_mse_read
+     - a CANCEL check decided by residual power below 2^LEAK LSBs, which
+       only the fraction bits of the averages see; MSE and SNR read with the
+       line idle, exactly as ``M >>> 8``
+     - in place
    * - top_train_short
      - start-up from reset at reduced size with short phases, master and
        slave, the partner following the timeline, checked against the model
@@ -126,12 +144,15 @@ Top-level tests
        and its twin over 400,000 symbols with cancellation 45 dB below raw
        echo and SNR within 0.5 dB of the twin
      - in place, failing (known issue)
-   * - top_track_ppm, top_track_phase_step, top_track_step_after_cancel,
-       top_track_drift_long
-     - 100 ppm offset in slave mode, phase steps while converged, a phase
-       step right after echo convergence, a long noisy run with drift in
-       which the FFE peak stays on its main tap
-     - in place, failing (known issue)
+   * - top_track_ppm, top_track_phase_step, top_track_drift_long
+     - 100 ppm offset in slave mode, phase steps of 8 and 20 codes while
+       converged, a long noisy run with drift in which the FFE peak stays on
+       its main tap
+     - in place
+   * - top_track_step_after_cancel
+     - the slave's own start-up with a phase step right after echo
+       convergence, lock and error-free decisions in TRACK
+     - in place
    * - top_link
      - two ports, master and slave, on one cable, each training unaided to
        TRACK, decisions against the other port's symbols
@@ -147,8 +168,7 @@ Top-level tests
      - a bad set swapped in raises divergence and retrains; a rate change
        forces a retrain after the running wavefront, with the stream stopped
        and running
-     - in place; bad set and running-stream rate change failing (known
-       issue)
+     - in place; bad set failing (known issue)
    * - top_thp_frozen, top_thp_impulse
      - THP build with the partner precoding, three cables, both rates, and
        the latency with skew, MM bursts and diagnostics backpressure
@@ -168,6 +188,12 @@ Top-level tests
      - every modeled reflection of the mid cable within one tap of the
        estimate from the channel model, from echo taps the block adapted
      - in place
+   * - top_capture_back_to_back
+     - ``CAPTURE`` after ``CAPTURE`` one to three cycles apart, ``SWAP``
+       right after ``CAPTURE`` and ``START``, ``CAPTURE`` and ``SWAP`` after
+       ``SWAP``, a ``START`` waiting for a swap; responses, packets and swaps
+       against the rule and the model
+     - in place
 
 Formal
 ------
@@ -186,4 +212,129 @@ skew pattern with the latest pair on each of the four pairs; every aggressor
 slot; PAM2 and PAM16; every SLAVEERROR case; bursts of 1, 2, 127 and 128
 beats; four reads pending with two allowance commands; ``reset_req`` with an
 open write burst, with pending reads and during a swap; a swap of each
-class; saturation of trim, residual, FFE output, soft value and error.
+class; saturation of trim, residual, FFE output and soft value. The slicer
+error never saturates, because a decision is the level nearest to the soft
+value, whose own saturation at 128 levels keeps the error inside its range.
+
+Coverage
+--------
+
+Coverage is measured with Verilator's own instrumentation on the builds the
+tests already use. With ``COVERAGE=1`` the unit testbenches and the reduced
+DFE top testbench (``tb/small``) are built with ``--coverage-line`` and
+``--coverage-user``, and every test that runs on them writes its own file,
+``$(BUILD)/coverage/<test>.dat``. The full-size, THP and linked-port top
+builds stay plain because they are the slowest to build, and the unit
+testbenches already elaborate the THP and full-size code. ``make coverage``
+merges the files with ``verilator_coverage``, writes an annotated copy of
+the sources and a list of what was missed under ``$(BUILD)/coverage/merged``,
+and prints the table. CI runs the whole suite instrumented and then reads
+the figures::
+
+    TEST_JOBS=6 make COVERAGE=1 test
+    make coverage
+
+``make coverage-tests`` runs only the unit tests and the reduced top tests
+with instrumentation and then ``make coverage``. A build folder must not mix
+plain and instrumented binaries, because ``make`` does not rebuild a binary
+when only ``COVERAGE`` changes.
+
+The generated simulation main writes its coverage file into the working
+directory, where tests that run side by side would overwrite each other. The
+coverage builds therefore link a ``$finish`` hook (``VL_USER_FINISH``) that
+takes the file name from ``SEC_COVERAGE_FILE``, which ``make`` sets for every
+``test-<name>`` target. A test that ends without ``$finish`` writes no file.
+
+Figures
+~~~~~~~
+
+Lines and branches are counted over ``rtl/*.v`` only, separately for each
+file and in total. A line is a source line that belongs to a ``v_line``
+block, and a branch is a ``v_branch`` point. Both are merged over instances
+and builds by source position, so a line counts as hit if any instance in
+any test reached it. Code that no coverage build elaborates (for example a
+generate branch for a parameter value no testbench uses) has no points and
+does not appear in the figures.
+
+``make coverage`` fails when any of these holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Limit
+   * - lines hit, after exclusions
+     - below 90 %
+   * - branches hit, after exclusions
+     - below 90 %
+   * - a cover point of the test plan
+     - never hit
+   * - an exclusion
+     - names a file without points
+
+Exclusions are listed in ``dv/coverage/exclusions.txt`` with file, line
+range, kind and reason. Only code that no legal stimulus reaches belongs
+there. Code that simply lacks a test stays in and counts as a miss.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points above are ``cover property`` statements in
+``dv/coverage/sec_cover_points.sv``, which the coverage builds bind into the
+RTL modules where each point is visible. They are counted by label over all
+instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Bound into
+     - Hit when
+   * - ``rate_400``, ``rate_200``
+     - sec_top
+     - a decision leaves at that rate
+   * - ``latest_pair_0`` to ``latest_pair_3``
+     - sec_top
+     - a decision leaves while that pair alone has the smallest
+       ``DELAY_p.BULK``
+   * - ``pam2``, ``pam16``
+     - sec_top
+     - the slicer decides on that constellation
+   * - ``swap_class_1`` to ``swap_class_3``
+     - sec_top
+     - a swap of that class starts
+   * - ``reset_req_swap``
+     - sec_top
+     - ``reset_req`` rises while a swap is pending
+   * - ``slverr_read``
+     - sec_top
+     - a read beat answers SLAVEERROR
+   * - ``read_burst_N``, ``write_burst_N`` (N = 1, 2, 127, 128)
+     - sec_csr_mm
+     - a burst of N beats is taken
+   * - ``reads_pending_allowance``
+     - sec_csr_mm
+     - four or more reads pending and both allowance commands taken
+   * - ``reset_req_write_burst``, ``reset_req_pending_reads``
+     - sec_csr_mm
+     - ``reset_req`` rises with a write burst open, or with reads pending
+   * - ``slverr_write_register``, ``slverr_write_unmapped``,
+       ``slverr_write_live``, ``slverr_write_swap_pending``, ``slverr_drain``
+     - sec_csr_cmd
+     - a write beat answers SLAVEERROR for that reason
+   * - ``slverr_cmd_several``, ``slverr_swap_class_0``, ``slverr_swap_busy``,
+       ``slverr_capture_busy``
+     - sec_csr_ctl
+     - a ``CMD`` write is refused for that reason
+   * - ``aggressor_slot_0`` to ``aggressor_slot_2``
+     - sec_fext
+     - a FEXT coefficient group of that slot is updated
+   * - ``sat_trim``
+     - sec_ingress
+     - a trimmed sample saturates
+   * - ``sat_residual``, ``sat_ffe_output``
+     - sec_ffe
+     - a residual or an FFE output saturates
+   * - ``sat_soft``
+     - sec_slicer_lane, sec_slicer_modulo
+     - a soft value saturates
