@@ -211,8 +211,8 @@ yet, and the row stays open until that test passes.
        within two levels of its decisions on this beat and the one before.
        TRACK is not gated.
      - ``timing_acquire_400``, ``timing_acquire_200`` (fail on the loop
-       without the gate), ``timing_unit_400``; acquisition during a
-       start-up is still open (known issue)
+       without the gate), ``timing_unit_400``, and a slave start-up with a
+       phase step in EQUALIZE (``top_track_step_after_cancel``)
    * - 21
      - Port valids, ``waitrequest`` and ``irq`` were gated with ``reset``
        combinationally, which puts the unbuffered reset net on output paths.
@@ -221,3 +221,39 @@ yet, and the row stays open until that test passes.
        with a synchronous reset, idle from the cycle after reset is sampled.
      - ``top_reset_mid``, ``top_reset_req``, ``top_random_init``, the
        bound checkers' idle assertions, ``slicer_*`` reset tests
+   * - 22
+     - The 8-bit FFE copy that filters the canceller error was the top 8 bits
+       of each tap (``F >>> 10``), too coarse for the taps of a converged
+       line near 0.12, and truncated. With the echo and NEXT TRACK steps
+       large, the tap errors grew in TRACK.
+     - high
+     - The copy is rounded and saturated at a programmable shift
+       (``FILT_CFG.SHIFT``, reset 7), and INIT sets the FFE main tap to
+       ``FFE_INIT`` (0.156) instead of unity.
+     - ``adapt_unit_*``, ``ffe_*`` (every shift), ``top_filt_shift``,
+       ``top_track_ppm``, ``top_track_drift_long``
+   * - 23
+     - The leaky averages of the monitors floored the shift, so a residual
+       power below ``2^LEAK`` LSBs read as zero and the CANCEL check passed on
+       a line it should fail.
+     - medium
+     - The averages carry 8 fraction bits below the sample's LSB.
+     - ``train_floor_400``, ``train_floor_200``, ``top_monitor_floor``
+   * - 24
+     - A loop whose phase keeps turning holds the detector average near zero
+       and could claim lock.
+     - medium
+     - Lock also needs the integral term inside about 490 ppm, and the wait
+       restarts on every decision with the average outside the window.
+     - ``timing_spin_400``, ``timing_spin_200``, ``timing_slip_400``,
+       ``timing_restart_400`` (mutant m038)
+   * - 25
+     - A ``CMD`` beat is judged three cycles before it acts, so a ``SWAP``
+       judged in the cycle an INIT without a command is decided (AUTO_START
+       after reset, or a restart that waited for a swap) was accepted and ran
+       beside the INIT.
+     - high
+     - INIT due without a command counts as running for a ``SWAP``, as an
+       accepted ``START`` or ``CAPTURE`` not yet acted already did.
+     - ``csr_back_to_back``, ``top_capture_back_to_back``; the two INIT
+       cases have no test (known issue)

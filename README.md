@@ -76,14 +76,18 @@ tests:
 - the DFE slicer with tap 1 closed in one cycle by speculation, PAM16 and
   PAM2; the modulo slicer in the THP build
 - adaptation: delayed sign-error LMS on every filter, a rotating eighth of
-  each canceller per symbol, the canceller error filtered by the FFE taps in
-  reversed time order, freezes on `CTRL.FREEZE`, swaps, `reset_req` and clip
-  bursts, the first-precursor hold and the INIT writes
+  each canceller per symbol, the canceller error filtered by a rounded 8-bit
+  copy of the FFE taps (at the shift of `FILT_CFG`) in reversed time order,
+  freezes on `CTRL.FREEZE`, swaps, `reset_req` and clip bursts, the
+  first-precursor hold and the INIT writes (FFE main tap from `FFE_INIT`)
 - the start-up sequencer (IDLE, INIT, CANCEL, QUIET, EQUALIZE, TRACK in the
-  role order), per-pair MSE, SNR and cancellation monitors, checks,
-  divergence and retrain
+  role order), per-pair MSE, SNR and cancellation monitors with 8 fraction
+  bits below the sample, checks, divergence and retrain, with reset values
+  that take every cable of the model to TRACK with converged decisions
 - the timing loop with lock detection, driving `phase_code` in slave mode,
-  which in EQUALIZE takes a decision only while the eye is open
+  which in EQUALIZE takes a decision only while the eye is open; lock needs
+  the detector average inside its window for 4,096 decisions in a row and a
+  frequency term below about 490 ppm, so a turning phase never claims it
 - echo snapshots captured from the adapter's group reads and sent as
   Avalon-ST packets with readyLatency 1 and readyAllowance 2
 - the management slave with pipelined reads, bursts, the waitrequest
@@ -117,14 +121,16 @@ make lint test elab
 This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
 SymbiYosys with Yices and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
-targets, the formal proofs and the mutants. Each testbench build (reduced
-DFE, full DFE, reduced THP, linked ports) takes about 25 minutes of compile,
-most of it in one large file.
+targets with coverage, the formal proofs and the mutants. Each top
+testbench build (reduced DFE, full DFE, reduced THP, linked ports) takes 3
+to 9 minutes of compile on an idle machine, because every group of tests
+runs in a process of its own and so compiles as a function of its own.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the DFE build as Verilog-2005, then again with the bound checkers as SystemVerilog, then the THP build |
 | `make test` | every registered unit and top-level test, with the tally at the end |
+| `make COVERAGE=1 test` then `make coverage` | the same with Verilator's line and user coverage in the unit and reduced top testbenches, then lines and branches of `rtl/*.v` and the test plan's cover points, failing below 90 % or on a cover point never hit |
 | `make elab` | Yosys over both builds at full size, failing on any latch that drives logic, initial value, combinational loop, undriven or multiply driven net |
 | `make synth UNIT=<module> [PARAMS="-set NAME=VALUE"]` | ORFS synthesis of one module on ASAP7 and its timing at the slow corner with a 2.5 ns clock, into `build/synth/<module>/` |
 | `make synth-top [BUILD_KIND=dfe\|thp]` | the same for the whole block at the place-and-route sizes of `syn/pnr.mk`, into `build/synth/sec_top_<kind>/` |
@@ -161,22 +167,31 @@ specification.
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle (0.458 before reads could pass held writes) | `make test` (`csr_mixed`) |
-| Start-up on the mid cable at 64 echo and 32 NEXT taps, quarter-length phases, reset step table | residual power 26.2 dB below raw echo (the noise floor), TRACK SNR 24.1 dB against 23.9 dB for the float twin, with decisions not converged (symbol error rate about 0.94) | `make test` (`model_twin`) |
+| Start-up from reset as master, 64 echo and 32 NEXT taps, 400,000 symbols, reset values: cancellation (model / twin) | short 30.7 to 32.5 / 42.0 to 43.0 dB at 400 MBd and 31.2 to 32.2 / 41.8 to 42.7 at 200; mid 35.6 to 36.4 / 41.2 to 41.9 and 33.2 to 34.7 / 41.6 to 42.1; long 35.2 to 36.2 / 36.1 to 37.7 and 37.6 to 39.4 / 39.4 to 40.9 (target 45 dB) | `make test` (`model_startup`, failing) |
+| The same start-ups: slicer SNR (model / twin / MMSE bound) and symbol errors | short 36.2 to 36.8 / 36.5 to 37.3 / 37.6 to 38.5 dB; mid 33.2 to 35.4 / 33.2 to 35.5 / 34.6 to 36.7 dB; long 26.9 to 32.8 / 26.8 to 32.8 / 28.4 to 34.1 dB; no symbol errors except long 400 MBd (symbol error rate 0.012 to 0.043); every case reaches TRACK with every check passed | `make test` (`model_startup`, failing) |
+| Start-up on the mid cable at 64 echo and 32 NEXT taps, quarter-length phases, reset step table | cancellation 21.4 dB (twin 22.4 dB), TRACK SNR 23.6 dB against 23.5 dB for the float twin | `make test` (`model_twin`) |
+| Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 beats after lock | `make test` (`top_track_ppm`) |
+| Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
+| Long run at 100 ppm with raised noise and a changing offset | phase within 2 codes, 15 to 21 symbol errors per 32,768 beats from the noise, not growing | `make test` (`top_track_drift_long`) |
+| Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
+| Line and branch coverage of `rtl/*.v` over the unit and reduced top tests, after 2 exclusions | 1,200 of 1,200 lines, 633 of 634 branches; 40 of 40 cover points hit | `make COVERAGE=1 test`, `make coverage` |
+| Slave start-up from reset with a phase step of the line in the first cycle of EQUALIZE, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack, WC corner, 2.5 ns | +220.0 ps, 381,434 cells, 47,405 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +328.3 ps, 100,561 cells (+195.3 ps, 105,867 cells with a shifter per tap) | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size, worst setup slack | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
 | sec_adapt at 64 echo and 32 NEXT taps, worst setup slack | +842.8 ps, 129,553 cells | `make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=64 -set NEXT_TAPS=32"` |
 | sec_adapt at full size, worst setup slack | +719.8 ps, 269,506 cells, 32,315 um2 | `make synth UNIT=sec_adapt` |
-| sec_train, worst setup slack | +372.7 ps, 37,142 cells | `make synth UNIT=sec_train` |
-| sec_timing, worst setup slack | +906.1 ps, 8,656 cells | `make synth UNIT=sec_timing` |
+| sec_train, worst setup slack | +404.3 ps, 40,506 cells | `make synth UNIT=sec_train` |
+| sec_timing, worst setup slack | +845.3 ps, 8,631 cells | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,509.6 ps, 39,422 cells | `make synth UNIT=sec_diag` |
 | sec_thp (precoder), worst setup slack | +480.4 ps, 145,325 cells | `make synth UNIT=sec_thp` |
-| sec_csr, worst setup slack | +984.0 ps, 12,782 cells, 1,762 um2 | `make synth UNIT=sec_csr` |
+| sec_csr, worst setup slack | +1,097.9 ps, 13,028 cells, 1,794 um2 | `make synth UNIT=sec_csr` |
 | sec_ingress, worst setup slack | +1,049.8 ps, 11,852 cells | `make synth UNIT=sec_ingress` |
 | sec_txhist at full size, worst setup slack | +1,163.9 ps, 106,106 cells (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
+| sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | Whole block, DFE build, place-and-route sizes, worst setup slack | +459.3 ps, 644,247 cells, 82,239 um2 (slicer feedback, `level_reg` to `z1_reg`) | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
@@ -198,53 +213,54 @@ A DFE run takes about 45 minutes and 4 GB of memory, most of it in ABC.
 Each failing test below is listed in `dv/known_failures.txt` and runs in
 `make test` without failing it.
 
-- Start-up misses its targets on every cable (`model_startup`). Two step
-  tables were tried. With the reset table
-  the decisions of a start-up never converge (symbol error rate about 0.94 on
-  the mid cable, `model_twin`), although the MSE looks like 24 dB. With a
-  trial table (echo and NEXT shifts 11, 14, 17, 17 in CANCEL and 20 in TRACK,
-  FFE 17 to 23 in EQUALIZE) the best figures at 64 echo and 32 NEXT taps
-  after 400,000 symbols as master were a slicer SNR of 32.0 to 33.8 dB on the
-  mid cable at 400 MBd against 32.7 to 34.0 dB for the twin and an MMSE bound
-  of 34.6 to 35.8 dB, but a cancellation of only 18.5 to 22.2 dB (twin 38.4
-  to 39.8 dB) against the 45 dB target, and the trial table breaks the short
-  start-ups of the adaptation tests, so it was not adopted. The causes found
-  with the model are the 8-bit FFE copy of the filtered canceller error
-  (`F >>> 10`, too coarse for FFE taps near 0.12), a rotating eighth of each
-  canceller per symbol (too slow for 45 dB at 320 taps within 400,000
-  symbols), the INIT FFE at unity (about eight times the gain the line
-  needs), a residual monitor whose leak hides residuals below 4 LSB rms, and
-  reset values of `MSE_EQ_THRESH` and `MSE_DIV_THRESH` that every cable
-  fails. The 45 dB measure is taken from the live coefficients against the
-  true responses, because the ADC noise floor sits 27 dB under raw echo.
-- A slave does not acquire timing during start-up. The loop no longer runs
-  away in EQUALIZE (it takes a decision only while the eye is open), but
-  EQUALIZE does not open the eye with the reset step table, and the
-  first-precursor hold at its reset value 0 caps a slave's equalization.
-  `top_train_short` therefore keeps the slave's detector off, and the
-  tracking tests (`top_track_ppm`, `top_track_phase_step`,
-  `top_track_step_after_cancel`, `top_track_drift_long`) and the two linked
-  ports (`top_link`, whose slave loop runs 385 codes away in TRACK) fail.
-  From a loaded set in TRACK the symbol errors grow under 100 ppm and after
-  phase steps while lock holds. Lock at 100 ppm is shown in the unit closed
-  loop only
-  (`timing_acquire_400`). Lock can be claimed while the phase spins, because
-  a spinning phase averages the detector to near zero.
+- Start-up misses the 45 dB cancellation target on every cable
+  (`model_startup`, figures under Measured results). Three designs were
+  tried. The third (a rounded FFE copy at a programmable shift for the
+  filtered error, the INIT FFE at 0.156 instead of unity, monitors with
+  fraction bits, and new reset values for the step table, phase lengths and
+  checks) takes every cable to TRACK with converged decisions, but reaches
+  only 30.7 to 39.4 dB, while the float twin of the same structure reaches
+  36.1 to 43.0 dB. The model loses 1 to 11 dB against the twin. The likely
+  cause is that an update step `(x * 2^P) >>> s` floors every step finer
+  than one live LSB: at the echo and NEXT shifts 19 and 21 of the reset
+  table a positive level smaller than `2^(s - 17)` moves a tap by 0 and a
+  negative one by -1 LSB. Rounding the step, or more guard bits, are the next
+  things to try. A rotating eighth of each canceller per symbol, which the
+  requirements fix, also makes 45 dB at 320 taps slow. Two short-cable pairs
+  per rate are 0.52 to 0.69 dB under the twin against the 0.5 dB bound, and
+  the long cable at 400 MBd keeps a symbol error rate of 1 to 4 %. The 45 dB
+  measure is taken from the live coefficients against the true responses,
+  because the ADC noise floor sits 27 dB under raw echo. The model's
+  start-up acceptance runs as master only, because its line is open loop,
+  and it has not been run in the THP build.
+- Two linked ports trained unaided do not reach error-free decisions
+  (`top_link`): both see 1,500 to 1,900 symbol errors per 2,048 beats on
+  every pair, and the slave's `phase_code` moves 183 codes.
 - After a bad set is swapped in, divergence raises `irq` and the retrain
-  reaches TRACK in 53,631 symbols, but the line diverges again
-  (`top_bad_set_retrain`).
-- Writing `CTRL.RATE` into a running 400 MBd stream trips the slicer's
-  cadence assertion on beats still in the pipeline
-  (`top_rate_change_abrupt`), although the specification lets a rate change
-  take effect at once. A rate change with the stream stopped passes
-  (`top_rate_change_retrain`).
+  reaches TRACK, but the line diverges again (`top_bad_set_retrain`).
+- Lock is judged on 4,096 decisions in a row with the detector average
+  inside its window and the loop's frequency term below about 490 ppm. A far
+  end that moves faster than the loop can follow at all (2,500 to 5,000 ppm)
+  spins the error so fast that the average stays in the window, and can
+  still claim lock now and then. The MSE divergence count is what catches
+  such a line.
+- The bound checkers' cadence assertions (`a_cadence` in sec_slicer,
+  `a_txh_half_rate` in sec_txhist) fire on a beat off the cadence at a steady
+  200 MBd, which the specification allows (it sets `CADENCE_ERR` and leaves
+  alignment undefined). No test drives such a beat.
+- At full size a swap started just before a `CTRL.RATE` write can run up to
+  `SEC_ECHO_TAPS + SEC_SWAP_LEAD` beats after it, and its products, one beat
+  off after the rate change, could outlast the undefined range the
+  specification gives for the write. No test covers it.
+- No test drives a `SWAP` into the first cycle after `reset` with
+  `CTRL.AUTO_START` set, or into the cycle in which a restart that waited
+  for a swap fires. The refusal of both is in the RTL and the model.
+- Write responses are not recorded in the top-level trace, so the model's
+  judgement of commands is checked through their effects, and the testbench
+  checks the responses against the rule.
 - `OVF_THP` can never be set, because nothing in the precoder saturates.
-- A `CMD.CAPTURE` taken one or two cycles after another is judged before the
-  first capture shows busy, so it is answered OKAY and then dropped. The
-  specification does not say what must happen.
-- Mutant row m038 (a reset value in sec_timing) is pending: it looks
-  equivalent, but a reset-based equivalence check found a difference that
-  has not been analysed, so it is neither run nor waived.
+- Verilator's line coverage counts procedural code only, so continuous
+  assignments are not in the coverage figures.
 - The whole block has not been placed. Even at the place-and-route sizes it
   has about 640,000 cells, because the units without a size parameter (the
   FFE precursors, the THP precoder, sec_train, sec_diag and sec_csr) do not
@@ -253,9 +269,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   a hierarchical flow with the units placed as blocks. The THP build of the
   whole block (`make synth-top BUILD_KIND=thp`) has not finished a synthesis
   run yet.
-- The coefficient write enables in sec_adapt are still gated with `reset`,
-  so storage is not written at the edge where reset is first sampled. They
-  feed registers only, not outputs.
 - No formal proof covers the management port's command order yet; a bounded
   check of it did not finish in reasonable time.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
