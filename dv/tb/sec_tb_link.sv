@@ -380,12 +380,22 @@ module sec_tb_link #(
     side[SLAVE].u_mm.trace_fd = 0;
   endtask
 
-  // Start-up settings, written during INIT as software would
-  int phase_beats = 8192;
+  // Start-up settings, written during INIT as software would. The phases keep
+  // their reset lengths unless +phase_beats is given, because the reset step
+  // table is geared for them. At 8,192 beats neither port opens its eye.
+  int phase_beats = 0;
   localparam int TRACK_BEATS = 8192;
 
+  function automatic int cancel_beats();
+    return phase_beats != 0 ? phase_beats : `SEC_CANCEL_LEN_RESET;
+  endfunction
+
+  function automatic int equalize_beats();
+    return phase_beats != 0 ? phase_beats : `SEC_EQUALIZE_LEN_RESET;
+  endfunction
+
   function automatic int startup_beats();
-    return 8 + FLUSH + 3 * phase_beats + 200;
+    return 8 + FLUSH + 2 * cancel_beats() + equalize_beats() + 200;
   endfunction
 
   task automatic port_setup(int port);
@@ -398,9 +408,11 @@ module sec_tb_link #(
     ctrl[`SEC_CTRL_FILTERED] = 1'b1;
     for (int p = 0; p < PAIRS; p++)
       mm_write(port, `SEC_REG_DELAY0 + p, (round_trip - `SEC_ALIGN_OFFSET) << 8);
-    mm_write(port, `SEC_REG_CANCEL_LEN, phase_beats);
-    mm_write(port, `SEC_REG_EQUALIZE_LEN, phase_beats);
-    mm_write(port, `SEC_REG_GEAR_LEN, phase_beats / 4);
+    if (phase_beats != 0) begin
+      mm_write(port, `SEC_REG_CANCEL_LEN, phase_beats);
+      mm_write(port, `SEC_REG_EQUALIZE_LEN, phase_beats);
+      mm_write(port, `SEC_REG_GEAR_LEN, phase_beats / 4);
+    end
     mm_write(port, `SEC_REG_CANCEL_CHECK, 32'h0);
     mm_write(port, `SEC_REG_MSE_EQ, 32'h00ff_ffff);
     mm_write(port, `SEC_REG_MSE_DIV, 32'h00ff_ffff);
@@ -545,8 +557,23 @@ module sec_tb_link #(
   // does not notice and which leaves room for the code to move either way.
   localparam int MARGIN_CODES = 4 * (1 << `SEC_PHASE_W);
   bit detector_from_track = 1'b0;
+  bit hold_from_live = 1'b0;
   logic [3:0] track_pairs = 4'hf;
   logic [31:0] slave_ffe_hold;
+
+  // FFE_HOLD from the mean of the slave's own first precursor taps, so the
+  // loop starts from the FFE that EQUALIZE left
+  task automatic slave_hold_from_live();
+    logic [31:0] value;
+    longint total = 0;
+    for (int p = 0; p < PAIRS; p++) begin
+      mm_read(SLAVE, `SEC_LIVE_BASE | (`SEC_OFS_FFE + `SEC_FFE_TAPS * p + `SEC_FFE_PRE - 1), value);
+      total += longint'($signed(value));
+    end
+    value = 32'(total / PAIRS);
+    $display("slave FFE_HOLD.VALUE set to %0d from the live FFE", $signed(value));
+    mm_write(SLAVE, `SEC_REG_FFE_HOLD, (32'd1 << 31) | (value & ((32'd1 << `SEC_COEF_W) - 1)));
+  endtask
 
   task automatic test_link(string name, int slave_offset, int ppm);
     int lock_beats;
@@ -580,13 +607,18 @@ module sec_tb_link #(
     // With +detector_from_track the slave's detector takes no pair until
     // TRACK and then the pairs of +track_pairs, which separates the start-up
     // from acquisition in EQUALIZE. +slave_ffe_hold=<hex> overrides FFE_HOLD.
+    // +hold_from_live also frees the first precursor until TRACK and then
+    // holds it where EQUALIZE left it.
+    if (hold_from_live) detector_from_track = 1'b1;
     if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800);
-    if ($value$plusargs("slave_ffe_hold=%h", slave_ffe_hold))
+    if (hold_from_live) mm_write(SLAVE, `SEC_REG_FFE_HOLD, 32'h0);
+    else if ($value$plusargs("slave_ffe_hold=%h", slave_ffe_hold))
       mm_write(SLAVE, `SEC_REG_FFE_HOLD, slave_ffe_hold);
     fork
       wait_track(MASTER, startup_beats());
       wait_track(SLAVE, startup_beats());
     join
+    if (hold_from_live) slave_hold_from_live();
     if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800 | track_pairs);
     slave_lock_watch(TRACK_BEATS, lock_beats);
     $display("slave sampling position %0d codes, phase_code moved %0d codes",
@@ -612,6 +644,7 @@ module sec_tb_link #(
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no +test=<name>");
     void'($value$plusargs("cases=%s", cases_dir));
     detector_from_track = $test$plusargs("detector_from_track");
+    hold_from_live = $test$plusargs("hold_from_live");
     void'($value$plusargs("phase_beats=%d", phase_beats));
     void'($value$plusargs("track_pairs=%h", track_pairs));
     case (name)

@@ -176,7 +176,7 @@ specification.
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage of `rtl/*.v` over the unit and reduced top tests, after 2 exclusions | 1,200 of 1,200 lines, 633 of 634 branches; 40 of 40 cover points hit | `make COVERAGE=1 test`, `make coverage` |
-| Slave start-up from reset with a phase step of the line in the first cycle of EQUALIZE, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
+| Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack, WC corner, 2.5 ns | +220.0 ps, 381,434 cells, 47,405 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +328.3 ps, 100,561 cells (+195.3 ps, 105,867 cells with a shifter per tap) | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size, worst setup slack | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
@@ -233,9 +233,17 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   because the ADC noise floor sits 27 dB under raw echo. The model's
   start-up acceptance runs as master only, because its line is open loop,
   and it has not been run in the THP build.
-- Two linked ports trained unaided do not reach error-free decisions
-  (`top_link`): both see 1,500 to 1,900 symbol errors per 2,048 beats on
-  every pair, and the slave's `phase_code` moves 183 codes.
+- A slave left at its reset values does not train unaided on the mid cable,
+  so two linked ports fail (`top_link`). `FFE_HOLD` resets with ENABLE set
+  and VALUE 0, so the slave holds its first precursor tap at 0 through
+  EQUALIZE, while the cable's first precursor is 0.17 to 0.22 of the cursor.
+  Its FFE cannot open the eye, the detector's gate stays closed, and in TRACK
+  the loop runs away (388 codes within 332 beats). With the hold off, or
+  with software setting `FFE_HOLD` from the live tap once in TRACK and only
+  then selecting detector pairs (`top_link` with `+hold_from_live`, not a
+  registered test), both ports run with no symbol errors and match the
+  model. The design fix is a hold that takes the tap's own live value when
+  the loop starts.
 - After a bad set is swapped in, divergence raises `irq` and the retrain
   reaches TRACK, but the line diverges again (`top_bad_set_retrain`).
 - Lock is judged on 4,096 decisions in a row with the detector average
