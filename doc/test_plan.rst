@@ -168,7 +168,7 @@ Top-level tests
      - a bad set swapped in raises divergence and retrains; a rate change
        forces a retrain after the running wavefront, with the stream stopped
        and running
-     - in place; bad set failing (known issue)
+     - in place
    * - top_thp_frozen, top_thp_impulse
      - THP build with the partner precoding, three cables, both rates, and
        the latency with skew, MM bursts and diagnostics backpressure

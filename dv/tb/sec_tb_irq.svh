@@ -534,30 +534,41 @@ task automatic retrain_ctrl(bit auto_retrain);
   ctrl_write(value);
 endtask
 
-// A good set in TRACK, then a bad one swapped in. The MSE monitor runs at
-// its reset threshold and count. The first start-up uses phases of 4096
-// beats and the retrain phases of RETRAIN_PHASE (+retrain_phase) with gears
-// a quarter as long, both far below the reset lengths to keep the run short.
-// After the retrain the line must stay in TRACK for twice DIV_COUNT.
+// Start-up registers back at their reset values, as software leaves them
+task automatic training_reset_values();
+  logic [31:0] steps[`SEC_STEP_REGS] = '{
+      `SEC_STEP_RESET_0, `SEC_STEP_RESET_1, `SEC_STEP_RESET_2, `SEC_STEP_RESET_3, `SEC_STEP_RESET_4,
+      `SEC_STEP_RESET_5, `SEC_STEP_RESET_6, `SEC_STEP_RESET_7, `SEC_STEP_RESET_8, `SEC_STEP_RESET_9,
+      `SEC_STEP_RESET_10, `SEC_STEP_RESET_11, `SEC_STEP_RESET_12, `SEC_STEP_RESET_13, `SEC_STEP_RESET_14
+  };
+  for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, steps[c]);
+  mm_write(`SEC_REG_CANCEL_LEN, `SEC_CANCEL_LEN_RESET);
+  mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
+  mm_write(`SEC_REG_GEAR_LEN, `SEC_GEAR_LEN_RESET);
+  mm_write(`SEC_REG_CANCEL_CHECK, `SEC_CANCEL_CHECK_RESET);
+  mm_write(`SEC_REG_MSE_EQ, `SEC_MSE_EQ_RESET);
+  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
+  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+endtask
+
+// A good set in TRACK, then a bad one swapped in. The first start-up is
+// short and only brings the line to TRACK for the good set. Before the good
+// set is checked every start-up register goes back to reset, so the MSE
+// monitor and the retrain run unaided and must finish within the start-up
+// bound. After the retrain the line must stay in TRACK for twice DIV_COUNT.
 task automatic test_bad_set_retrain(string name);
   localparam int RETRAIN_BOUND = 400000;
   longint unsigned swap_beat, track_beat;
   logic [31:0] status;
   int first_visit;
   logic [`SEC_STATE_W-1:0] order[$];
-  int retrain_phase = 16384;
-  void'($value$plusargs("retrain_phase=%d", retrain_phase));
   test_begin({name, ".trace"});
-  max_cycles = 20000 + 8 * retrain_phase + 2 * RETRAIN_BOUND / 8;
+  max_cycles = 60000 + RETRAIN_BOUND;
   short_steps_write();
   training_to_track("mid", 400, 1'b1);
   set_swap_in();
   wait_beats(2000);
-  mm_write(`SEC_REG_CANCEL_LEN, retrain_phase);
-  mm_write(`SEC_REG_EQUALIZE_LEN, retrain_phase);
-  mm_write(`SEC_REG_GEAR_LEN, retrain_phase / 4);
-  mm_write(`SEC_REG_MSE_DIV, 32'h4000);
-  mm_write(`SEC_REG_DIV_COUNT, 32'h1000);
+  training_reset_values();
   retrain_ctrl(1'b1);
   irq_clear_all();
   mm_write(`SEC_REG_IRQ_ENABLE, (32'd1 << `SEC_IRQ_DIVERGE) | (32'd1 << `SEC_IRQ_TRAIN_DONE));
@@ -591,7 +602,11 @@ task automatic test_bad_set_retrain(string name);
   if (irq !== 1'b1) fail("irq low with TRAIN_DONE enabled after the retrain");
   mm_read(`SEC_REG_IRQ_STATUS, status);
   if (!status[`SEC_IRQ_TRAIN_DONE]) fail("TRAIN_DONE not set after the retrain");
-  wait_beats(2 * 32'h1000);
+  for (int p = 0; p < PAIRS; p++) begin
+    mm_read(`SEC_REG_MSE0 + p, status);
+    $display("entering TRACK: MSE_%0d %0.4f", p, real'(status) / 65536.0);
+  end
+  wait_beats(2 * `SEC_DIV_COUNT_RESET);
   order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK};
   states_expect(order, first_visit, "bad set");
   if (retrain_cycles.size() != 1)

@@ -176,6 +176,7 @@ specification.
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage of `rtl/*.v` over the unit and reduced top tests, after 2 exclusions | 1,200 of 1,200 lines, 633 of 634 branches; 40 of 40 cover points hit | `make COVERAGE=1 test`, `make coverage` |
+| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,246 beats after the swap, TRACK again 348,572 beats after it, MSE 0.037 to 0.044 (the good set 0.042 to 0.047), one `retrain_req` | `make test` (`top_bad_set_retrain`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack, WC corner, 2.5 ns | +220.0 ps, 381,434 cells, 47,405 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +328.3 ps, 100,561 cells (+195.3 ps, 105,867 cells with a shifter per tap) | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
@@ -244,8 +245,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   registered test), both ports run with no symbol errors and match the
   model. The design fix is a hold that takes the tap's own live value when
   the loop starts.
-- After a bad set is swapped in, divergence raises `irq` and the retrain
-  reaches TRACK, but the line diverges again (`top_bad_set_retrain`).
 - Lock is judged on 4,096 decisions in a row with the detector average
   inside its window and the loop's frequency term below about 490 ppm. A far
   end that moves faster than the loop can follow at all (2,500 to 5,000 ppm)
