@@ -246,15 +246,15 @@ endtask
 
 // TIMING_CFG at its reset gains with the given pairs feeding the detector.
 // With no pair the detector output is 0 and a slave holds its phase. We
-// start slaves that way because EQUALIZE from the unity FFE does not bring
-// the slicer error inside the detector's gate with the reset step table, so
-// the loop cannot acquire during start-up.
+// start slaves that way because these short start-ups do not bring the
+// slicer error inside the detector's gate, so the loop cannot acquire
+// during them.
 task automatic timing_pairs(logic [3:0] pairs);
   mm_write(`SEC_REG_TIMING_CFG, 32'h0010_0800 | 32'(pairs));
 endtask
 
 // From IDLE to TRACK on a cable, with the set of that cable in the shadow bank.
-// The FFE tracks at shift 24, because at its reset shift of 20 it walks away
+// The FFE tracks at shift 24 on every gear, because shift 20 walked away
 // from the mid-cable set within a few thousand symbols.
 task automatic training_to_track(string cable, int rate, bit master);
   training_line(cable, rate);
