@@ -178,12 +178,11 @@ specification.
 | Line and branch coverage of `rtl/*.v` over the unit and reduced top tests, after 2 exclusions | 1,200 of 1,200 lines, 633 of 634 branches; 40 of 40 cover points hit | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,246 beats after the swap, TRACK again 348,572 beats after it, MSE 0.037 to 0.044 (the good set 0.042 to 0.047), one `retrain_req` | `make test` (`top_bad_set_retrain`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
-| sec_ffe at full size, worst setup slack, WC corner, 2.5 ns | +220.0 ps, 381,434 cells, 47,405 um2 | `make synth UNIT=sec_ffe` |
-| sec_ffe at 8 taps and 3 precursors, worst setup slack | +328.3 ps, 100,561 cells (+195.3 ps, 105,867 cells with a shifter per tap) | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
+| sec_ffe at full size, worst setup slack, WC corner, 2.5 ns, measured before the rounded 8-bit copy for the filtered error was added (not rerun since) | +220.0 ps, 381,434 cells, 47,405 um2 | `make synth UNIT=sec_ffe` |
+| sec_ffe at 8 taps and 3 precursors, worst setup slack | +365.5 ps, 109,026 cells, 13,527 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size, worst setup slack | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
-| sec_adapt at 64 echo and 32 NEXT taps, worst setup slack | +842.8 ps, 129,553 cells | `make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=64 -set NEXT_TAPS=32"` |
-| sec_adapt at full size, worst setup slack | +719.8 ps, 269,506 cells, 32,315 um2 | `make synth UNIT=sec_adapt` |
+| sec_adapt at full size, worst setup slack | +782.1 ps, 273,189 cells, 33,022 um2 | `make synth UNIT=sec_adapt` |
 | sec_train, worst setup slack | +404.3 ps, 40,506 cells | `make synth UNIT=sec_train` |
 | sec_timing, worst setup slack | +845.3 ps, 8,631 cells | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,509.6 ps, 39,422 cells | `make synth UNIT=sec_diag` |
@@ -193,7 +192,7 @@ specification.
 | sec_txhist at full size, worst setup slack | +1,163.9 ps, 106,106 cells (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +459.3 ps, 644,247 cells, 82,239 um2 (slicer feedback, `level_reg` to `z1_reg`) | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack, measured before the rounded FFE copy, the monitor fraction bits and the new lock rule were added (not rerun since) | +459.3 ps, 644,247 cells, 82,239 um2 (slicer feedback, `level_reg` to `z1_reg`) | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS. No place-and-route run has been made.
