@@ -192,6 +192,7 @@ specification.
 | sec_txhist at full size, worst setup slack | +1,163.9 ps, 106,106 cells (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
+| Whole block, THP build, place-and-route sizes, worst setup slack, measured on this design before the `SWAP` refusal for an INIT due without a command (one more input to that refusal in sec_csr_ctl) | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
 | Whole block, DFE build, place-and-route sizes, worst setup slack, measured before the rounded FFE copy, the monitor fraction bits and the new lock rule were added (not rerun since) | +459.3 ps, 644,247 cells, 82,239 um2 (slicer feedback, `level_reg` to `z1_reg`) | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
@@ -268,13 +269,13 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - Verilator's line coverage counts procedural code only, so continuous
   assignments are not in the coverage figures.
 - The whole block has not been placed. Even at the place-and-route sizes it
-  has about 640,000 cells, because the units without a size parameter (the
+  has about 640,000 cells in the DFE build, because the units without a size parameter (the
   FFE precursors, the THP precoder, sec_train, sec_diag and sec_csr) do not
   shrink. That is ten times what fits in the memory of these machines for a
   layout (about 60,000 cells in 18 GB), so a layout needs a larger machine or
-  a hierarchical flow with the units placed as blocks. The THP build of the
-  whole block (`make synth-top BUILD_KIND=thp`) has not finished a synthesis
-  run yet.
+  a hierarchical flow with the units placed as blocks. The THP build has
+  about 860,000 cells at those sizes, and a synthesis run of it needs about
+  100 minutes and 3 GB on a shared machine.
 - No formal proof covers the management port's command order yet; a bounded
   check of it did not finish in reasonable time.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
