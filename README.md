@@ -193,7 +193,7 @@ specification.
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | Whole block, THP build, place-and-route sizes, worst setup slack, measured on this design before the `SWAP` refusal for an INIT due without a command (one more input to that refusal in sec_csr_ctl) | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack, measured before the rounded FFE copy, the monitor fraction bits and the new lock rule were added (not rerun since) | +459.3 ps, 644,247 cells, 82,239 um2 (slicer feedback, `level_reg` to `z1_reg`) | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +345.3 ps, 656,195 cells, 83,674 um2 (`MSE_CFG.LEAK` register to a monitor average) | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS. No place-and-route run has been made.
@@ -269,7 +269,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - Verilator's line coverage counts procedural code only, so continuous
   assignments are not in the coverage figures.
 - The whole block has not been placed. Even at the place-and-route sizes it
-  has about 640,000 cells in the DFE build, because the units without a size parameter (the
+  has about 656,000 cells in the DFE build, because the units without a size parameter (the
   FFE precursors, the THP precoder, sec_train, sec_diag and sec_csr) do not
   shrink. That is ten times what fits in the memory of these machines for a
   layout (about 60,000 cells in 18 GB), so a layout needs a larger machine or
