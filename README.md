@@ -122,9 +122,10 @@ This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
 SymbiYosys with Yices and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
 targets with coverage, the formal proofs and the mutants. Each top
-testbench build (reduced DFE, full DFE, reduced THP, linked ports) takes 3
-to 9 minutes of compile on an idle machine, because every group of tests
-runs in a process of its own and so compiles as a function of its own.
+testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
+to 14 minutes of compile with the four built side by side, because every
+group of tests runs in a process of its own and so compiles as a function
+of its own.
 
 | Target | What it does |
 | --- | --- |
