@@ -705,10 +705,18 @@ a LEN of 0 counts as 1. A LEN lowered below the beats already counted ends
 the phase at its next beat. TRACK and IDLE do not end by themselves, and a
 HALT in IDLE starts IDLE anew.
 
-The gear selects a column of the step table. It is 0 in the first cycle of
-every phase, and in the cycle after beat b of the phase it is
-``min(3, (b + 1) / GEAR_LEN)`` (integer division, with ``GEAR_LEN`` read in
-the cycle of beat b). A ``GEAR_LEN`` of 0 keeps gear 0.
+The gear selects a column of the step table. Each phase has eight gears,
+0 to 7, and every gear lasts twice as long as the one before it, so with
+steps that halve from gear to gear the step falls roughly as 1/k over the
+phase. With L the field ``GEAR_LEN_h`` of the phase's row h (CANCEL 0,
+EQUALIZE 1, TRACK 2), as it stands in the first cycle of the phase, gear g
+covers the beats b with ``L * (2^g - 1) <= b < L * (2^(g+1) - 1)``, and gear 7
+runs to the end of the phase. The gear is 0 in the first cycle of every
+phase, and in the cycle after beat b it is the gear of beat b + 1. For
+example, with L = 1,024 gear 1 starts at beat 1,024, gear 2 at 3,072 and gear
+7 at 130,048. A later write to ``GEAR_LEN_h`` acts from the next phase with
+that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET) keep gear
+0.
 
 Entering and leaving training
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -896,23 +904,70 @@ The step of a class c is set by its shift s, the field ``STEP_c_h.GEARg``
 with h the row of the state (CANCEL 0, EQUALIZE 1, TRACK 2) and g the gear,
 both as they stand in the cycle the shift is taken. IDLE, INIT and QUIET
 have no row and their shift is 31. A shift of 31 stops the class: it makes
-no update at all. Otherwise::
+no update at all. Otherwise the step is a change of ``2^-s`` times the
+regressor's value, rounded to the live coefficient's LSB with a dither so
+that its expectation is exact::
 
-    Δ(x) = (x * 2^P) >>> s
+    Δ(x) = x * 2^(P - s)                       if s <= P
+    Δ(x) = (x + (ρ mod 2^(s - P))) >>> (s - P)  if P < s < 31
 
-where x is the regressor and P puts one regressor LSB on one LSB of the live
-coefficient: 17 for echo and NEXT (12 in the THP build), 20 for FEXT and
-DFE, and 18 for the FFE, whose regressor is the residual (Q13.3). The step is
-a real change of ``2^-s`` times the regressor's value. The FFE forms its
-steps when a residual enters its update history, so::
+where x is the regressor as an integer and P puts one regressor LSB on one LSB
+of the live coefficient: 17 for echo and NEXT (12 in the THP build, whose
+regressor is the precoded value with 5 fraction bits), 20 for FEXT and DFE,
+and 18 for the FFE, whose regressor is the residual (Q13.3). ρ is the dither
+word of the updater, defined below. Plain truncation of ``(x * 2^P) >>> s``
+would move a tap by 0 for every positive regressor and by -1 LSB for every
+negative one whenever s exceeds P by more than the regressor's magnitude, so
+the finest steps would add a bias instead of a small step. With the dither
+every step the table can select moves a tap by the right amount on average,
+and the deviation of a single update is below one live LSB.
 
-    Δ_F(i) = 0                          if s_FFE = 31
-    Δ_F(i) = (r_p(i) * 2^18) >>> s_FFE  otherwise
+The FFE forms its steps when a residual enters its update history, so::
+
+    Δ_F(i) = 0                                              if s_FFE = 31
+    Δ_F(i) = Δ(r_p(i)) with P = 18 and the FFE dither word    otherwise
 
 with ``s_FFE`` the FFE shift in cycle ``T0(i) + 5``, while the FFE update
 itself runs only if the FFE shift is not 31 in its decision cycle.
 
-.. list-table:: Step table after ``reset`` (GEAR0, GEAR1, GEAR2, GEAR3)
+Dither
+~~~~~~
+
+Every updater has its own 20-bit dither word ρ, the state of a linear
+feedback shift register with the polynomial ``x^20 + x^17 + 1``. One step of
+the register is::
+
+    ρ <- ((ρ << 1) | (ρ[19] ^ ρ[16])) mod 2^20
+
+The word advances by 20 such steps at the end of every cycle in which it is
+used, so that consecutive uses see fresh bits. A word is used in a cycle in
+which its updater makes an update (canceller and FEXT chains, DFE) or forms a
+step (FFE) with ``P < s < 31``. Every entry of a group update, and every DFE
+tap of a pair, takes the same ρ in one update. ``reset`` loads updater i with
+``(40503 * (i + 1)) mod 2^20``. INIT, a swap and a freeze leave the words
+alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Updater
+     - Index i
+   * - echo of pair p
+     - p
+   * - NEXT path 3p+s
+     - 4 + 3p + s
+   * - FEXT path 3p+s
+     - 16 + 3p + s
+   * - FFE step forming of pair p
+     - 28 + p
+   * - DFE of pair p (DFE build)
+     - 32 + p
+
+A dither word costs 20 flops and an exclusive-or network for the 20 steps per
+updater, and every tap of a group update gets one adder of the regressor
+width plus 20 bits ahead of its shifter.
+
+.. list-table:: Step table after ``reset`` (GEAR0 to GEAR7)
    :header-rows: 1
 
    * - Class
@@ -920,25 +975,25 @@ itself runs only if the FFE shift is not 31 in its decision cycle.
      - EQUALIZE
      - TRACK
    * - echo (0)
-     - 11, 14, 16, 19
-     - 31, 21, 21, 21
-     - 21, 21, 21, 21
+     - 11, 14, 16, 19, 19, 19, 19, 19
+     - 31, 21, 21, 21, 21, 21, 21, 21
+     - 21, 21, 21, 21, 21, 21, 21, 21
    * - NEXT (1)
-     - 11, 14, 16, 19
-     - 31, 21, 21, 21
-     - 21, 21, 21, 21
+     - 11, 14, 16, 19, 19, 19, 19, 19
+     - 31, 21, 21, 21, 21, 21, 21, 21
+     - 21, 21, 21, 21, 21, 21, 21, 21
    * - FEXT (2)
-     - 31, 31, 31, 31
-     - 31, 17, 18, 19
-     - 20, 20, 20, 20
+     - 31, 31, 31, 31, 31, 31, 31, 31
+     - 31, 17, 18, 19, 19, 19, 19, 19
+     - 20, 20, 20, 20, 20, 20, 20, 20
    * - FFE (3)
-     - 31, 31, 31, 31
-     - 20, 19, 21, 23
-     - 23, 23, 24, 24
+     - 31, 31, 31, 31, 31, 31, 31, 31
+     - 20, 19, 21, 23, 23, 23, 23, 23
+     - 23, 23, 24, 24, 24, 24, 24, 24
    * - DFE (4)
-     - 31, 31, 31, 31
-     - 13, 14, 16, 17
-     - 17, 18, 18, 18
+     - 31, 31, 31, 31, 31, 31, 31, 31
+     - 13, 14, 16, 17, 17, 17, 17, 17
+     - 17, 18, 18, 18, 18, 18, 18, 18
 
 Which classes run
 ~~~~~~~~~~~~~~~~~
@@ -1828,12 +1883,12 @@ ignore writes.
      - 14000
      - symbols in EQUALIZE
    * - 0x042
-     - GEAR_LEN
+     - GEAR_LEN_0
      - 19:0
      - LEN
      - RW
      - 04000
-     - symbols per step-size gear within a phase
+     - beats of gear 0 in CANCEL, each later gear twice the one before
    * - 0x043
      - CANCEL_CHECK
      - 4:0
@@ -1897,6 +1952,20 @@ ignore writes.
      - RW
      - 7
      - FFE coefficient shift of the filtered canceller error
+   * - 0x04B
+     - GEAR_LEN_1
+     - 19:0
+     - LEN
+     - RW
+     - 04000
+     - beats of gear 0 in EQUALIZE
+   * - 0x04C
+     - GEAR_LEN_2
+     - 19:0
+     - LEN
+     - RW
+     - 04000
+     - beats of gear 0 in TRACK
    * - 0x050
      - TIMING_CFG
      - 3:0
@@ -1960,13 +2029,20 @@ ignore writes.
      - RW
      - 0
      - pair of a snapshot
-   * - 0x060 + 3c + h
-     - STEP_c_h
+   * - 0x060 + 2(3c + h)
+     - STEP_c_h_0
      - 4:0, 12:8, 20:16, 28:24
      - GEAR0 to GEAR3
      - RW
      - see below
-     - step-size shifts of filter class c in phase h
+     - step-size shifts of filter class c in phase h, gears 0 to 3
+   * - 0x061 + 2(3c + h)
+     - STEP_c_h_1
+     - 4:0, 12:8, 20:16, 28:24
+     - GEAR4 to GEAR7
+     - RW
+     - see below
+     - the same for gears 4 to 7
 
 Step-size classes c are echo 0, NEXT 1, FEXT 2, FFE 3, DFE 4; phases h are
 CANCEL 0, EQUALIZE 1, TRACK 2. A step of shift s changes a coefficient by
