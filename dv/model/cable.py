@@ -28,8 +28,13 @@ ECHO_PRECURSORS = 2
 
 # Composite receive level at the ADC, in LSB rms
 RECEIVE_RMS = 100.0
-# Hybrid leakage peak below the far-end peak, and crosstalk peaks
-HYBRID_BELOW_DB = 15.0
+# Echo suppression of the analog front end ahead of the ADC. The 10 dB figure
+# is the one reported for a Gigabit Ethernet front end in Lee and Razavi, "A
+# 125-MHz mixed-signal echo canceller for Gigabit Ethernet on copper wire",
+# IEEE Journal of Solid-State Circuits, March 2001. Echo leaks from our own
+# transmit signal, so its level follows our transmit level on every cable.
+HYBRID_REJECTION_DB = 10.0
+# Crosstalk peaks
 NEXT_BELOW_TX_DB = 30.0
 FEXT_BELOW_RX_DB = 38.0
 # ADC noise the testbench adds (uniform in [-n, n]) plus quantization
@@ -112,7 +117,7 @@ class Line:
 
         # echo: hybrid leakage plus reflections that go out and back
         hybrid = self.wave(self.front)
-        hybrid *= far_peak * 10 ** (-HYBRID_BELOW_DB / 20) / np.max(np.abs(hybrid))
+        hybrid *= tx_peak * 10 ** (-HYBRID_REJECTION_DB / 20) / np.max(np.abs(hybrid))
         reflections = []
         for distance, coefficient in spec.reflections:
             reflections.append(coefficient * self.wave(self.front * self.cable(2 * distance)))
@@ -199,6 +204,12 @@ def generate(name, rate, echo_taps=None, next_taps=None):
     noise = ADC_NOISE * (ADC_NOISE + 1) / 3.0 + 1.0 / 12.0
     return CableModel(name, rate, il * gain, fext * gain, echo * gain, nxt * gain, positions,
                       [d for d, _ in spec.reflections], noise)
+
+
+def echo_to_noise_db(model):
+    """Raw echo power of the weakest pair against the ADC noise."""
+    raw = SYMBOL_VARIANCE * np.min(np.sum(model.echo ** 2, axis=1))
+    return 10 * np.log10(raw / model.noise_variance)
 
 
 def quantized(values):
@@ -296,6 +307,7 @@ def main(argv=None):
             solution = solve(model)
             write_coefficients(model, solution, out / f"coef_{spec.name}_{rate}.txt", command)
             print(f"{spec.name} {rate} MBd: SNR {solution.snr_db:.1f} dB, delay {solution.delay}, "
+                  f"raw echo {echo_to_noise_db(model):.1f} dB above the ADC noise, "
                   f"reflections at taps {model.reflection_taps}")
     return 0
 
