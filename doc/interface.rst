@@ -939,13 +939,12 @@ the register is::
 
     ρ <- ((ρ << 1) | (ρ[19] ^ ρ[16])) mod 2^20
 
-The word advances by 20 such steps at the end of every cycle in which it is
-used, so that consecutive uses see fresh bits. A word is used in a cycle in
-which its updater makes an update (canceller and FEXT chains, DFE) or forms a
-step (FFE) with ``P < s < 31``. Every entry of a group update, and every DFE
-tap of a pair, takes the same ρ in one update. ``reset`` loads updater i with
-``(40503 * (i + 1)) mod 2^20``. INIT, a swap and a freeze leave the words
-alone.
+A word is used in a cycle in which its updater makes an update (canceller and
+FEXT chains, DFE) or forms a step (FFE) with ``P < s < 31``, and it advances by
+19 such steps at the end of that cycle. Every entry of a group update, and
+every DFE tap of a pair, takes the same ρ in one update. ``reset`` loads
+updater i with ``(40503 * (i + 1)) mod 2^20``. INIT, a swap and a freeze leave
+the words alone.
 
 .. list-table::
    :header-rows: 1
@@ -963,9 +962,23 @@ alone.
    * - DFE of pair p (DFE build)
      - 32 + p
 
-A dither word costs 20 flops and an exclusive-or network for the 20 steps per
-updater, and every tap of a group update gets one adder of the regressor
-width plus 20 bits ahead of its shifter.
+Nineteen steps renew bits 0 to 18, which cover every ``s - P`` the table can
+select, and 19 shares no factor with the register's period of ``2^20 - 1``, so
+successive uses run through every nonzero state. Over one period
+(``2^20 - 1`` uses) the average of ``Δ(x)`` is then at least ``x * 2^(P - s)``
+and less than 2^-20 of a live LSB above it. Twenty steps would keep the words
+on a fifth of the states, and in the THP build the finest step of a precoded
+value of +2^-5 would never move a tap.
+
+We form a dithered step as ``x >>> k`` plus the carry out of bit ``k - 1`` of
+``x + ρ`` (with ``k = s - P``), and that carry enters the coefficient adder as
+its carry-in. Above the regressor's own bits the carry depends only on the
+regressor's sign and on ρ, so each entry of a group update adds just its
+regressor bits to ρ and takes the rest from terms the group shares. In
+sec_adapt_group at full size (40 entries, P = 17) the dither adds 2,771 cells
+and 303.6 µm², from 21,771 to 24,542 cells and from 2,564.5 to 2,868.1 µm²
+(+12 %), and the worst setup slack at 2.5 ns goes from 889 ps to 876 ps, both
+from ``make synth UNIT=sec_adapt_group``.
 
 .. list-table:: Step table after ``reset`` (GEAR0 to GEAR7)
    :header-rows: 1

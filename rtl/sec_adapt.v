@@ -232,7 +232,8 @@ module sec_adapt #(
           .ENTRIES   (ECHO_GROUP),
           .TAPS      (ECHO_TAPS),
           .SYM_W     (SYM_W),
-          .STEP_POINT(CANCEL_POINT)
+          .STEP_POINT(CANCEL_POINT),
+          .DITHER    (`SEC_DITHER_ECHO + g)
       ) u_group (
           .clk      (clk),
           .reset    (reset),
@@ -259,7 +260,8 @@ module sec_adapt #(
           .ENTRIES   (NEXT_GROUP),
           .TAPS      (NEXT_TAPS),
           .SYM_W     (SYM_W),
-          .STEP_POINT(CANCEL_POINT)
+          .STEP_POINT(CANCEL_POINT),
+          .DITHER    (`SEC_DITHER_NEXT + g)
       ) u_group (
           .clk      (clk),
           .reset    (reset),
@@ -291,7 +293,8 @@ module sec_adapt #(
           .ENTRIES   (FEXT_ENTRIES),
           .TAPS      (FEXT_TAPS),
           .SYM_W     (DEC_W),
-          .STEP_POINT(`SEC_STEP_P_FB)
+          .STEP_POINT(`SEC_STEP_P_FB),
+          .DITHER    (`SEC_DITHER_FEXT + g)
       ) u_group (
           .clk      (clk),
           .reset    (reset),

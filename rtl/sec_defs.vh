@@ -97,6 +97,16 @@
 `define SEC_STEP_P_THP       12
 `define SEC_STEP_P_FB        20
 `define SEC_STEP_P_FFE       18
+`define SEC_STEP_FINEST      30
+`define SEC_DITHER_W         20
+`define SEC_DITHER_TAP       16
+`define SEC_DITHER_STEPS     19
+`define SEC_DITHER_SEED      40503
+`define SEC_DITHER_ECHO      0
+`define SEC_DITHER_NEXT      4
+`define SEC_DITHER_FEXT      16
+`define SEC_DITHER_FFE       28
+`define SEC_DITHER_DFE       32
 `define SEC_ERRQ_W           8
 `define SEC_ERRQ_SHIFT       4
 `define SEC_FFEQ_W           8

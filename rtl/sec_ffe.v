@@ -303,11 +303,13 @@ module sec_ffe #(
   generate
     for (g = 0; g < PAIRS; g = g + 1) begin : g_pair
       sec_ffe_pair #(
-          .TAPS (TAPS),
-          .PRE  (PRE),
-          .TAP_W(TAP_W)
+          .TAPS  (TAPS),
+          .PRE   (PRE),
+          .TAP_W (TAP_W),
+          .DITHER(`SEC_DITHER_FFE + g)
       ) u_pair (
           .clk         (clk),
+          .reset       (reset),
           .res_valid   (valid_reg[5]),
           .res_data    (res_reg[RES_W*g+:RES_W]),
           .bcast_valid (valid_reg[6]),

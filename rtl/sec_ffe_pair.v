@@ -7,13 +7,16 @@
 // broadcast register loads, so its product for output n is formed from
 // r(n + 8 - k) in cycle T0(n + 8 - k) + 6, with the live value of that cycle.
 // We form the update step of each residual once, while it sits in the
-// broadcast register, so every tap needs only its saturating adder.
+// broadcast register, so every tap needs only its saturating adder. The
+// dither carry of a step is added one stage later, in the delay line.
 module sec_ffe_pair #(
-    parameter TAPS  = `SEC_FFE_TAPS,
-    parameter PRE   = `SEC_FFE_PRE,
-    parameter TAP_W = 5
+    parameter TAPS   = `SEC_FFE_TAPS,
+    parameter PRE    = `SEC_FFE_PRE,
+    parameter TAP_W  = 5,
+    parameter DITHER = `SEC_DITHER_FFE
 ) (
     input  wire                         clk,
+    input  wire                         reset,
     input  wire                         res_valid,
     input  wire [       `SEC_RES_W-1:0] res_data,
     input  wire                         bcast_valid,
@@ -74,6 +77,11 @@ module sec_ffe_pair #(
 
   localparam HIST_DELAY = 7;
 
+  // Dither span: the largest k of a shift below 31
+  localparam FINE_W = `SEC_STEP_FINEST - ALIGN;
+  localparam [31:0] ALIGN_WORD = ALIGN;
+  localparam [4:0] POINT = ALIGN_WORD[4:0];
+
   // Broadcast copies
   (* keep = "true" *) reg [RES_W-1:0] bcast_reg[0:COPIES-1];
   reg [RES_W-1:0] bcast_next[0:COPIES-1];
@@ -83,6 +91,8 @@ module sec_ffe_pair #(
   reg step_clamp;
   reg [STEP_W-1:0] step_formed;
   reg [STEP_W-1:0] delay_reg[0:HIST_DELAY-1];
+  reg delay_carry_reg;
+  reg delay_carry_next;
   reg [STEP_W-1:0] delay_next[0:HIST_DELAY-1];
   reg [STEP_W-1:0] hist_reg[0:TAPS-2];
   reg [STEP_W-1:0] hist_next[0:TAPS-2];
@@ -113,6 +123,30 @@ module sec_ffe_pair #(
   // Step of the broadcast residual
   assign step_wide = $signed({bcast_reg[0], {ALIGN{1'b0}}}) >>> upd_shift;
 
+  // Dither carry, the carry out of bit k - 1 of x + rho for k = shift - ALIGN
+  wire [FINE_W-1:0] dither;
+  wire dithered = (upd_shift > POINT) && (upd_shift != `SEC_STEP_STOP);
+  wire [4:0] fine_shift = upd_shift - POINT;
+  wire [FINE_W-1:0] dither_low = bcast_reg[0][FINE_W-1:0];
+  wire [FINE_W:0] dither_sum = {1'b0, dither_low} + {1'b0, dither};
+  wire [31:0] dither_carries = {
+    {(31 - FINE_W) {1'b0}},
+    dither_sum[FINE_W],
+    dither_sum[FINE_W-1:1] ^ dither_low[FINE_W-1:1] ^ dither[FINE_W-1:1],
+    1'b0
+  };
+  wire step_carry = dithered && dither_carries[fine_shift];
+
+  sec_dither #(
+      .INDEX(DITHER),
+      .OUT_W(FINE_W)
+  ) u_dither (
+      .clk    (clk),
+      .reset  (reset),
+      .advance(bcast_valid && dithered),
+      .word   (dither)
+  );
+
   always @* begin
     step_clamp = (step_wide[WIDE_W-1:STEP_W-1] != {(WIDE_W - STEP_W + 1) {1'b0}}) &&
         (step_wide[WIDE_W-1:STEP_W-1] != {(WIDE_W - STEP_W + 1) {1'b1}});
@@ -133,7 +167,9 @@ module sec_ffe_pair #(
     end
 
     delay_next[0] = bcast_valid ? step_formed : delay_reg[0];
-    for (i = 1; i < HIST_DELAY; i = i + 1) begin
+    delay_carry_next = bcast_valid ? step_carry : delay_carry_reg;
+    delay_next[1] = delay_reg[0] + {{(STEP_W - 1) {1'b0}}, delay_carry_reg};
+    for (i = 2; i < HIST_DELAY; i = i + 1) begin
       delay_next[i] = delay_reg[i-1];
     end
 
@@ -150,6 +186,7 @@ module sec_ffe_pair #(
     for (j = 0; j < HIST_DELAY; j = j + 1) begin
       delay_reg[j] <= delay_next[j];
     end
+    delay_carry_reg <= delay_carry_next;
     for (j = 0; j < TAPS - 1; j = j + 1) begin
       hist_reg[j] <= hist_next[j];
     end

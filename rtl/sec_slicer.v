@@ -322,9 +322,11 @@ module sec_slicer #(
         end
 
         sec_slicer_bank #(
-            .DFE_TAPS(DFE_TAPS)
+            .DFE_TAPS(DFE_TAPS),
+            .DITHER  (`SEC_DITHER_DFE + g)
         ) u_bank (
             .clk         (clk),
+            .reset       (reset),
             .cfg_rate    (cfg_rate),
             .chain_shift (out_valid_reg),
             .decision    (lane_level[g*LEVEL_W+:LEVEL_W]),

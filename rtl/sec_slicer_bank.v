@@ -5,15 +5,18 @@
 // (their eight odd multiples), kept for both banks and exchanged with them.
 // Taps 5 and up form their products when a decision arrives and sum them in
 // a transposed chain, so the chain head carries the tail for decision n once
-// decision n-5 has been absorbed.
+// decision n-5 has been absorbed. Every tap of an update shares one dither
+// word, and its carry enters the coefficient add with the sign's carry-in.
 
 `include "sec_defs.vh"
 
 module sec_slicer_bank #(
     parameter DFE_TAPS = `SEC_DFE_TAPS,
-    parameter TAIL_W   = `SEC_SLICE_W
+    parameter TAIL_W   = `SEC_SLICE_W,
+    parameter DITHER   = `SEC_DITHER_DFE
 ) (
     input wire clk,
+    input wire reset,
     input wire cfg_rate,
 
     input wire                    chain_shift,
@@ -54,6 +57,12 @@ module sec_slicer_bank #(
   localparam signed [SUM_W-1:0] SUM_MAX = 2 ** (LIVE_W - 1) - 1;
   localparam signed [SUM_W-1:0] SUM_MIN = -(2 ** (LIVE_W - 1));
 
+  // Dither span: the largest k of a shift below 31
+  localparam FINE_W = `SEC_STEP_FINEST - UPDATE_POINT;
+  localparam [31:0] POINT_WORD = UPDATE_POINT;
+  localparam [4:0] POINT = POINT_WORD[4:0];
+  localparam EXT_W = (FINE_W > LEVEL_W) ? FINE_W : LEVEL_W;
+
   function automatic [TABLE_W-1:0] odd_multiples;
     input [COEF_W-1:0] multiplicand;
     integer m;
@@ -86,7 +95,26 @@ module sec_slicer_bank #(
   reg [TAIL_W-1:0] hold2_next;
   reg [COEF_W-1:0] rd_data_next;
 
+  // Dither word, used by every update with a shift past the point
+  wire [FINE_W-1:0] dither;
+  wire dithered = (upd_shift > POINT) && (upd_shift != `SEC_STEP_STOP);
+  wire [4:0] fine_shift = upd_shift - POINT;
+
+  sec_dither #(
+      .INDEX(DITHER),
+      .OUT_W(FINE_W)
+  ) u_dither (
+      .clk    (clk),
+      .reset  (reset),
+      .advance(upd_en && !init && dithered),
+      .word   (dither)
+  );
+
   integer k;
+  reg [EXT_W-1:0] extended;
+  reg [FINE_W:0] low_sum;
+  reg [31:0] carries;
+  reg carry;
   reg signed [STEP_W-1:0] step;
   reg [SUM_W-1:0] addend;
   reg signed [SUM_W-1:0] sum;
@@ -95,16 +123,29 @@ module sec_slicer_bank #(
   reg signed [LEVEL_W-1:0] level;
 
   // Live bank: initialization, swap, then in-place update
+  // The step past the point is (x >>> k) plus the carry out of bit k - 1 of
+  // x + rho. A subtraction takes the complement of that carry as its carry-in.
   always @* begin
     live_next = live_reg;
     saturated = 1'b0;
     for (k = 0; k < DFE_TAPS; k = k + 1) begin
-      step   = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
-      step   = step >>> upd_shift;
+      extended = {
+        {(EXT_W - LEVEL_W) {upd_levels[k*LEVEL_W+LEVEL_W-1]}}, upd_levels[k*LEVEL_W+:LEVEL_W]
+      };
+      low_sum = {1'b0, extended[FINE_W-1:0]} + {1'b0, dither};
+      carries = {
+        {(31 - FINE_W) {1'b0}},
+        low_sum[FINE_W],
+        low_sum[FINE_W-1:1] ^ extended[FINE_W-1:1] ^ dither[FINE_W-1:1],
+        1'b0
+      };
+      carry = dithered && carries[fine_shift];
+      step = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
+      step = step >>> upd_shift;
       addend = {{(SUM_W - STEP_W) {step[STEP_W-1]}}, step};
       if (upd_negative) addend = ~addend;
       sum = $signed({{(SUM_W - LIVE_W) {live_reg[k*LIVE_W+LIVE_W-1]}}, live_reg[k*LIVE_W+:LIVE_W]})
-          + $signed(addend) + $signed({{(SUM_W - 1) {1'b0}}, upd_negative});
+          + $signed(addend) + $signed({{(SUM_W - 1) {1'b0}}, upd_negative ^ carry});
       if (init) begin
         live_next[k*LIVE_W+:LIVE_W] = {LIVE_W{1'b0}};
       end else if (swap_tap[k]) begin

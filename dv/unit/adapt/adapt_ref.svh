@@ -104,12 +104,45 @@ function automatic bit live_saturates(longint value);
   return (value > LIVE_MAX) || (value < LIVE_MIN);
 endfunction
 
-// Δ(x) = (x * 2^P) >>> s
-function automatic longint step_of(int x, int point, int shift);
-  longint value = x;
-  value = value <<< point;
-  return value >>> shift;
+// Dither words: reset value of updater i, and 19 steps of x^20 + x^17 + 1 per use
+function automatic int unsigned dither_seed(int index);
+  return int'((longint'(40503) * (index + 1)) % (1 << 20));
 endfunction
+
+function automatic int unsigned dither_next(int unsigned word);
+  for (int i = 0; i < 19; i++) word = ((word << 1) | (((word >> 19) ^ (word >> 16)) & 1)) & 20'hF_FFFF;
+  return word;
+endfunction
+
+function automatic bit dither_used(int point, int shift);
+  return shift > point && shift < 31;
+endfunction
+
+// Δ(x) = x * 2^(P - s) up to the point, (x + (rho mod 2^(s - P))) >>> (s - P) past it
+function automatic longint step_of(int x, int point, int shift, int unsigned rho);
+  if (shift <= point) return longint'(x) <<< (point - shift);
+  return (longint'(x) + longint'(rho % (1 << (shift - point)))) >>> (shift - point);
+endfunction
+
+// Dither words of the reference, indexed as the specification numbers them
+int unsigned ref_rho_echo[PAIRS];
+int unsigned ref_rho_next[PATHS];
+int unsigned ref_rho_fext[PATHS];
+int unsigned ref_rho_ffe[PAIRS];
+int unsigned ref_rho_dfe[PAIRS];
+int n_dithered_cancel, n_dithered_fext, n_dithered_ffe, n_dithered_dfe;
+
+task automatic ref_reset_dither();
+  for (int p = 0; p < PAIRS; p++) begin
+    ref_rho_echo[p] = dither_seed(p);
+    ref_rho_ffe[p]  = dither_seed(28 + p);
+    ref_rho_dfe[p]  = dither_seed(32 + p);
+  end
+  for (int path = 0; path < PATHS; path++) begin
+    ref_rho_next[path] = dither_seed(4 + path);
+    ref_rho_fext[path] = dither_seed(16 + path);
+  end
+endtask
 
 function automatic int quantized_error(int pair, int n);
   int value;
@@ -160,6 +193,7 @@ task automatic ref_reset_state();
   for (int index = 0; index < RING; index++) ring[index].cycle = -1;
   ref_clip_count = 0;
   ref_init_cycle = -1000;
+  ref_reset_dither();
   ovf_cancel_due.delete();
   ovf_fext_due.delete();
 endtask
@@ -186,8 +220,13 @@ task automatic ref_decide(longint t);
   beat   = beat_at(t, 5, STREAM_TAIL);
   if (beat >= 0) begin
     int shift = class_shift(CLASS_FFE);
-    for (int p = 0; p < PAIRS; p++)
-    ref_ffe_step[p][beat] = (shift == 31) ? 0 : step_of(residual_of(p, beat), 18, shift);
+    for (int p = 0; p < PAIRS; p++) begin
+      ref_ffe_step[p][beat] = (shift == 31) ? 0 : step_of(residual_of(p, beat), 18, shift, ref_rho_ffe[p]);
+      if (dither_used(18, shift)) begin
+        ref_rho_ffe[p] = dither_next(ref_rho_ffe[p]);
+        n_dithered_ffe++;
+      end
+    end
   end
 
   // FEXT, FFE and DFE decide in the cycle of the slicer error
@@ -282,20 +321,21 @@ endtask
 
 // Expected group write data of one entry
 function automatic longint echo_update_value(int p, int k, int j, bit negative, int shift);
-  longint delta = step_of(tx_of(p, j - 8 - align[p] - k), CANCEL_POINT, shift);
+  longint delta = step_of(tx_of(p, j - 8 - align[p] - k), CANCEL_POINT, shift, ref_rho_echo[p]);
   return longint'(ref_echo[p][k]) + (negative ? -delta : delta);
 endfunction
 
 function automatic longint next_update_value(int path, int k, int j, bit negative, int shift);
   int victim = path / 3;
   int aggressor = aggressor_of(path);
-  longint delta = step_of(tx_of(aggressor, j - 8 - align[victim] - k), CANCEL_POINT, shift);
+  longint delta =
+      step_of(tx_of(aggressor, j - 8 - align[victim] - k), CANCEL_POINT, shift, ref_rho_next[path]);
   return longint'(ref_next[path][k]) + (negative ? -delta : delta);
 endfunction
 
 function automatic longint fext_update_value(int path, int k, int n, bit negative, int shift);
   int aggressor = aggressor_of(path);
-  longint delta = step_of(decision_of(aggressor, n - (k + 2)), 20, shift);
+  longint delta = step_of(decision_of(aggressor, n - (k + 2)), 20, shift, ref_rho_fext[path]);
   return longint'(ref_fext[path][k]) + (negative ? -delta : delta);
 endfunction
 
@@ -386,6 +426,10 @@ task automatic ref_compare(longint t, bit landing_only = 0);
       ref_echo[p][k] = int'(sat_live(value));
     end
     if (!init_write) n_echo_writes++;
+    if (!init_write && dither_used(CANCEL_POINT, ring[index].echo_shift)) begin
+      ref_rho_echo[p] = dither_next(ref_rho_echo[p]);
+      n_dithered_cancel++;
+    end
   end
   for (int path = 0; path < PATHS; path++) begin
     bit expect_en = init_write || (ring[index].cancel_write && ring[index].next_en[path/3]);
@@ -420,6 +464,8 @@ task automatic ref_compare(longint t, bit landing_only = 0);
       ref_next[path][k] = int'(sat_live(value));
     end
     if (!init_write) n_next_writes++;
+    if (!init_write && dither_used(CANCEL_POINT, ring[index].next_shift))
+      ref_rho_next[path] = dither_next(ref_rho_next[path]);
   end
   if (saturated) begin
     ovf_cancel_due.push_back(t);
@@ -464,6 +510,10 @@ task automatic ref_compare(longint t, bit landing_only = 0);
       ref_fext[path][k] = int'(sat_live(value));
     end
     if (!init_write) n_fext_writes++;
+    if (!init_write && dither_used(20, ring[index].fext_shift)) begin
+      ref_rho_fext[path] = dither_next(ref_rho_fext[path]);
+      n_dithered_fext++;
+    end
   end
   if (saturated) begin
     ovf_fext_due.push_back(t);
@@ -530,9 +580,13 @@ task automatic ref_compare(longint t, bit landing_only = 0);
       if (ring[index].fb_update && ring[index].dfe_en[p]) begin
         n_dfe_updates++;
         for (int k = 1; k <= DFE_TAPS; k++) begin
-          longint delta = step_of(decision_of(p, m - k), 20, ring[index].dfe_shift);
+          longint delta = step_of(decision_of(p, m - k), 20, ring[index].dfe_shift, ref_rho_dfe[p]);
           ref_dfe[p][k-1] =
               int'(sat_live(longint'(ref_dfe[p][k-1]) + (ring[index].dfe_neg[p] ? -delta : delta)));
+        end
+        if (dither_used(20, ring[index].dfe_shift)) begin
+          ref_rho_dfe[p] = dither_next(ref_rho_dfe[p]);
+          n_dithered_dfe++;
         end
       end
     end

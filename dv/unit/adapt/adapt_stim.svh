@@ -77,7 +77,7 @@ function automatic int random_shift();
   int choice = pick(0, 19);
   if (choice < 4) return 31;
   if (choice < 7) return pick(0, 4);
-  return pick(5, 22);
+  return pick(5, 30);
 endfunction
 
 // FILT_CFG.SHIFT, mostly the values the unit cases name
@@ -297,7 +297,7 @@ task automatic ending_cycle();
   if (nxt_state != `SEC_ST_TRACK) begin
     enter(`SEC_ST_TRACK, 1000);
     for (int step_class = 0; step_class < 5; step_class++)
-    for (int gear = 0; gear < 4; gear++) nxt_step[32*(3*step_class+2)+8*gear+:5] = 5'(pick(5, 22));
+    for (int gear = 0; gear < 4; gear++) nxt_step[32*(3*step_class+2)+8*gear+:5] = 5'(pick(5, 30));
   end
   freeze_left = 0;
   swap_left = 0;

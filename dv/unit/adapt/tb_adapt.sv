@@ -75,6 +75,8 @@ module tb_adapt #(
   int ffe_mem[PAIRS][FFE_TAPS];
   int dfe_mem[PAIRS][DFE_TAPS];
   longint ffe_step[PAIRS][MAX_BEATS+OFS];
+  int unsigned ffe_rho[PAIRS];
+  int unsigned dfe_rho[PAIRS];
 
   // Closed-loop line: the echo channel the cancellers should find
   int true_echo[PAIRS][ECHO_TAPS];
@@ -325,9 +327,11 @@ module tb_adapt #(
     int decision = beat_at(t, 13) - PRE_DECISIONS;
 
     if (beat >= 0)
-      for (int p = 0; p < PAIRS; p++)
+      for (int p = 0; p < PAIRS; p++) begin
         ffe_step[p][beat] = (dut_ffe_shift == 31) ? 0 :
-            step_of(residual_of(p, beat), 18, dut_ffe_shift);
+            step_of(residual_of(p, beat), 18, dut_ffe_shift, ffe_rho[p]);
+        if (dither_used(18, dut_ffe_shift)) ffe_rho[p] = dither_next(ffe_rho[p]);
+      end
 
     // The FFE registers its copies from the values held in this cycle
     for (int p = 0; p < PAIRS; p++)
@@ -357,13 +361,22 @@ module tb_adapt #(
       for (int p = 0; p < PAIRS; p++) for (int k = 0; k < DFE_TAPS; k++) dfe_mem[p][k] = 0;
     end else begin
       for (int p = 0; p < PAIRS; p++)
-      if (dut_dfe_en[p])
+      if (dut_dfe_en[p]) begin
         for (int k = 1; k <= DFE_TAPS; k++) begin
-          longint delta = step_of(decision_of(p, decision - k), 20, dut_dfe_shift);
+          longint delta = step_of(decision_of(p, decision - k), 20, dut_dfe_shift, dfe_rho[p]);
           dfe_mem[p][k-1] = int'(saturate(longint'(dfe_mem[p][k-1]) +
                                           (dut_dfe_neg[p] ? -delta : delta), LIVE_MIN, LIVE_MAX));
         end
+        if (dither_used(20, dut_dfe_shift)) dfe_rho[p] = dither_next(dfe_rho[p]);
+      end
     end
+
+    // The dither words of the FFE and DFE restart with reset
+    if (cur_reset)
+      for (int p = 0; p < PAIRS; p++) begin
+        ffe_rho[p] = dither_seed(28 + p);
+        dfe_rho[p] = dither_seed(32 + p);
+      end
   endtask
 
   // Cycle loop
@@ -471,6 +484,8 @@ module tb_adapt #(
     $display("frozen decisions: clip %0d freeze %0d swap %0d drain %0d; diag drops %0d",
              n_frozen_clip, n_frozen_freeze, n_frozen_swap, n_frozen_drain, n_diag_dropped);
     $display("reset cycles with a landing %0d", n_reset_landings);
+    $display("dithered updates: cancel %0d FEXT %0d FFE steps %0d DFE %0d", n_dithered_cancel,
+             n_dithered_fext, n_dithered_ffe, n_dithered_dfe);
 
     if (closed_loop) loop_verdict();
     else begin
@@ -491,6 +506,8 @@ module tb_adapt #(
       require(n_frozen_swap, "a decision frozen by a swap");
       require(n_frozen_drain, "a decision frozen by the drain");
       require(n_diag_dropped, "an echo update dropped by diag_hold");
+      require(n_dithered_cancel, "a dithered canceller update");
+      require(n_dithered_fext, "a dithered FEXT update");
       if (segments > 1) require(n_reset_landings, "a landing in the first cycle of a reset");
       // A shift of 0 cannot round, and one of 15 cannot saturate an 18-bit tap
       foreach (COPY_SHIFTS[i]) begin

@@ -3,7 +3,7 @@ ADAPT_DIR    := $(BUILD)/adapt
 ADAPT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Irtl -Idv/unit/adapt -Wno-lint \
                 -Wno-style -j 4 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-ADAPT_RTL    := rtl/sec_adapt.v rtl/sec_adapt_ctl.v rtl/sec_adapt_error.v rtl/sec_adapt_group.v \
+ADAPT_RTL    := rtl/sec_adapt.v rtl/sec_adapt_ctl.v rtl/sec_adapt_error.v rtl/sec_adapt_group.v rtl/sec_dither.v \
                 rtl/checkers/sec_adapt_chk.sv
 ADAPT_TB     := dv/unit/adapt/tb_adapt.sv dv/unit/adapt/adapt_ref.svh dv/unit/adapt/adapt_stim.svh
 ADAPT_RAND   := +verilator+rand+reset+2
@@ -58,3 +58,24 @@ $(eval $(call ADAPT_TEST,adapt_unit_thp_200,thp,60,+rate=1 +beats=8000 +segments
 $(eval $(call ADAPT_TEST,adapt_filtered_400,small,56,+rate=0 +mode=filtered +beats=24000 +segments=1))
 $(eval $(call ADAPT_TEST,adapt_plain_400,small,57,+rate=0 +mode=plain +beats=24000 +segments=1))
 $(eval $(call ADAPT_TEST,adapt_filtered_200,small,58,+rate=1 +mode=filtered +beats=24000 +segments=1))
+
+# Finest gear with the smallest regressor of each build: one full period of
+# the dither word, with the total change held against 2^-30 times the regressor
+STEP_RTL := rtl/sec_adapt_group.v rtl/sec_dither.v rtl/sec_ffe_pair.v rtl/sec_slicer_bank.v
+
+TESTS += step_finest_dfe step_finest_thp
+
+define STEP_BUILD
+$(ADAPT_DIR)/step_$(1)/Vtb_step: dv/unit/adapt/tb_step.sv $(STEP_RTL) rtl/sec_defs.vh
+	@mkdir -p $(ADAPT_DIR)
+	flock $(ADAPT_DIR)/.lock_step_$(1) $(VERILATOR) --binary --timing --assert -Irtl -Wno-lint \
+	  -Wno-style -j 2 --top-module tb_step -GTHP=$(2) -Mdir $(ADAPT_DIR)/step_$(1) \
+	  dv/unit/adapt/tb_step.sv $(STEP_RTL)
+
+.PHONY: test-step_finest_$(1)
+test-step_finest_$(1): $(ADAPT_DIR)/step_$(1)/Vtb_step
+	set -o pipefail; $(ADAPT_DIR)/step_$(1)/Vtb_step | tee $(ADAPT_DIR)/step_finest_$(1).log
+	grep -qx PASS $(ADAPT_DIR)/step_finest_$(1).log
+endef
+$(eval $(call STEP_BUILD,dfe,0))
+$(eval $(call STEP_BUILD,thp,1))

@@ -272,11 +272,31 @@ module tb_ffe #(
     return 0;
   endfunction
 
-  // Update step of residual i, formed with the shift of its broadcast cycle
+  // Update step of residual i, formed with the shift of its broadcast cycle:
+  // x * 2^(P - s) up to the point, (x + (rho mod 2^(s - P))) >>> (s - P) past it
   function automatic longint step_of(int p, int i);
-    if (shift_plan[i] == 31) return 0;
-    return (res_ref[p][i] <<< ALIGN) >>> shift_plan[i];
+    int shift = shift_plan[i];
+    if (shift == 31) return 0;
+    if (shift <= ALIGN) return res_ref[p][i] <<< (ALIGN - shift);
+    return (res_ref[p][i] + longint'(dither_before[p][i] % (1 << (shift - ALIGN)))) >>>
+        (shift - ALIGN);
   endfunction
+
+  // Dither word of each pair before residual i, 19 LFSR steps per dithered step
+  int unsigned dither_before[PAIRS][NB];
+  int dithered_steps;
+
+  task automatic plan_dither();
+    for (int p = 0; p < PAIRS; p++) begin
+      int unsigned word = int'((longint'(40503) * (29 + p)) % (1 << 20));
+      for (int i = 0; i < NB; i++) begin
+        dither_before[p][i] = word;
+        if (shift_plan[i] > ALIGN && shift_plan[i] < 31)
+          for (int b = 0; b < 19; b++)
+          word = ((word << 1) | (((word >> 19) ^ (word >> 16)) & 1)) & 20'hF_FFFF;
+      end
+    end
+  endtask
 
   // FFE output per spec from the coefficients each product used
   function automatic longint ffe_ref(int p, int n, output bit known, output bit hit);
@@ -721,6 +741,7 @@ module tb_ffe #(
           end else begin
             stp = step_of(p, i);
             if (shift_plan[i] == 31) zero_steps++;
+            if (shift_plan[i] > ALIGN && shift_plan[i] < 31) dithered_steps++;
             if (stp >= CLAMP || stp < -CLAMP) clamped_steps++;
             if (neg_plan[p][n]) stp = -stp;
             sum = sat(old_live + stp, `SEC_LIVE_W, hit);
@@ -942,6 +963,7 @@ module tb_ffe #(
       plan_full_read(last_cycle - 280);
     end
     if (last_cycle > t0(NB - 1)) $fatal(1, "plan runs past the stimulus");
+    plan_dither();
 
     watchdog = last_cycle + 100;
     errors = 0;
@@ -968,8 +990,8 @@ module tb_ffe #(
              upd_sats);
     $display("inits %0d: with an exchange %0d, a hold %0d, an update %0d, a saturation %0d", inits,
              init_exchanges, init_holds, init_updates, saturating_inits);
-    $display("steps used: zero %0d, clamped %0d; holds on an exchange %0d", zero_steps,
-             clamped_steps, hold_exchanges);
+    $display("steps used: zero %0d, clamped %0d, dithered %0d; holds on an exchange %0d",
+             zero_steps, clamped_steps, dithered_steps, hold_exchanges);
 
     for (int i = 0; i < 5; i++)
     $display(
@@ -993,8 +1015,8 @@ module tb_ffe #(
     if (adapt && (init_holds == 0 || init_updates == 0 || saturating_inits == 0 ||
                   hold_exchanges == 0))
       fail("no init met a hold and an update, or no hold met an exchange");
-    if (adapt && (zero_steps == 0 || clamped_steps == 0 || upd_sats == 0))
-      fail("no zero, clamped or saturating update step was used");
+    if (adapt && (zero_steps == 0 || clamped_steps == 0 || dithered_steps == 0 || upd_sats == 0))
+      fail("no zero, clamped, dithered or saturating update step was used");
     if (errors == 0) begin
       $display("PASS %s: %0d checks", name, checks);
       $finish;

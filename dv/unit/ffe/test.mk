@@ -1,7 +1,7 @@
 # sec_ffe and sec_fext unit tests
 FFE_DIR   := $(BUILD)/ffe
 FFE_VFLAGS := --binary --timing --assert -Irtl -Wno-lint -Wno-style -j $(JOBS)
-FFE_RTL   := rtl/sec_ffe.v rtl/sec_ffe_pair.v rtl/checkers/sec_ffe_chk.sv
+FFE_RTL   := rtl/sec_ffe.v rtl/sec_ffe_pair.v rtl/sec_dither.v rtl/checkers/sec_ffe_chk.sv
 FEXT_RTL  := rtl/sec_fext.v rtl/sec_fext_victim.v rtl/checkers/sec_fext_chk.sv
 FFE_RAND  := +verilator+rand+reset+2
 
@@ -11,10 +11,10 @@ TESTS += ffe_small_400 fext_small_200
 
 .PHONY: test-ffe_lint
 test-ffe_lint:
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_ffe rtl/sec_ffe.v rtl/sec_ffe_pair.v
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_ffe rtl/sec_ffe.v rtl/sec_ffe_pair.v rtl/sec_dither.v
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext rtl/sec_fext.v rtl/sec_fext_victim.v
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_ffe -GTAPS=8 -GPRE=3 -GSWAP_SPAN=24 \
-	  rtl/sec_ffe.v rtl/sec_ffe_pair.v
+	  rtl/sec_ffe.v rtl/sec_ffe_pair.v rtl/sec_dither.v
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext -GTAPS=6 -GPRE=3 -GSWAP_SPAN=24 \
 	  rtl/sec_fext.v rtl/sec_fext_victim.v
 

@@ -248,7 +248,7 @@ class Case:
             if rng.random() < 0.5:
                 continue
             self.updates[n] = (rng.randrange(1, 1 << PAIRS), rng.randrange(1 << PAIRS),
-                               rng.randrange(12, 32))
+                               rng.randrange(12, 31))
 
     def build(self):
         if self.event == "restart":
@@ -329,7 +329,8 @@ class Case:
                 if self.scale == "full":
                     shift = rng.choice([0, 1, 2, 3, 8, 12])
                 else:
-                    shift = rng.randrange(12, 32)
+                    # The adapter never enables an update at shift 31
+                    shift = rng.randrange(12, 31)
                 enable = rng.randrange(1, 1 << PAIRS)
                 negative = rng.randrange(1 << PAIRS)
                 self.updates[n] = (enable, negative, shift)
@@ -421,6 +422,8 @@ class Case:
             e = expect[cycle]
             if self.restart and cycle == self.restart[0]:
                 self.model.restart(self.restart[1])
+            if cycle == low:
+                self.model.reset_dither()
             if cycle >= RESET_CYCLES:
                 e["check"] |= CHECK_VALID
             if cycle >= RESET_CYCLES + RD_LAT and cycle - RD_LAT not in reads:

@@ -22,6 +22,7 @@ FEXT_TABLE_LAGS = sec("FEXT_TABLE_LAGS")
 PAM2_HIGH = sec("PAM2_HIGH_IDX")
 PAM2_LOW = sec("PAM2_LOW_IDX")
 UPDATE_POINT = 20  # binary point of the live coefficient
+DITHER_INDEX = 32  # dither word of pair p is updater 32 + p
 
 
 def wrap(value, width):
@@ -61,8 +62,27 @@ def odd_multiples(coef):
     return [coef * (2 * m + 1) for m in range(8)]
 
 
-def update_step(level, shift, negative):
-    step = (level << UPDATE_POINT) >> shift
+def dither_seed(index):
+    return 40503 * (index + 1) % (1 << 20)
+
+
+def dither_next(word):
+    """Nineteen steps of the x^20 + x^17 + 1 register."""
+    for _ in range(19):
+        word = ((word << 1) | ((word >> 19 ^ word >> 16) & 1)) & 0xFFFFF
+    return word
+
+
+def dithered(shift):
+    return UPDATE_POINT < shift < 31
+
+
+def update_step(level, shift, negative, rho):
+    if shift <= UPDATE_POINT:
+        step = level << (UPDATE_POINT - shift)
+    else:
+        fine = shift - UPDATE_POINT
+        step = (level + rho % (1 << fine)) >> fine
     return -step if negative else step
 
 
@@ -78,10 +98,11 @@ class PairBank:
     a new version, usable by a tail tap from its visible cycle on and by a
     table tap one cycle later. Live values are None where unknown."""
 
-    def __init__(self, taps):
+    def __init__(self, taps, pair):
         self.taps = taps
         self.epochs = [{"start": 0, "cycles": [-1], "values": [[None] * taps]}]
         self.shadow = [None] * taps
+        self.dither = dither_seed(DITHER_INDEX + pair)
 
     def current(self):
         return self.epochs[-1]["values"][-1]
@@ -148,9 +169,13 @@ class SlicerRef:
     def __init__(self, taps, pam2):
         self.taps = taps
         self.pam2 = pam2
-        self.banks = [PairBank(taps) for _ in range(PAIRS)]
+        self.banks = [PairBank(taps, p) for p in range(PAIRS)]
         self.levels = [[] for _ in range(PAIRS)]
         self.origin = 0
+
+    def reset_dither(self):
+        for p, bank in enumerate(self.banks):
+            bank.dither = dither_seed(DITHER_INDEX + p)
 
     def restart(self, n):
         """Reset clears the histories: decisions before n read as level 0."""
@@ -198,8 +223,12 @@ class SlicerRef:
         return out
 
     def update(self, n, pair, cycle, shift, negative):
+        """Every tap of one update takes the same dither word."""
+        bank = self.banks[pair]
         steps = []
         for tap in range(1, self.taps + 1):
             level = self.past(pair, n - tap)
-            steps.append(None if level is None else update_step(level, shift, negative))
-        return self.banks[pair].update(cycle, steps)
+            steps.append(None if level is None else update_step(level, shift, negative, bank.dither))
+        if dithered(shift):
+            bank.dither = dither_next(bank.dither)
+        return bank.update(cycle, steps)
