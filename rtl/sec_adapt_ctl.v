@@ -138,9 +138,10 @@ module sec_adapt_ctl #(
       default: row_valid = 1'b0;
     endcase
 
+    // Gears 0 to 3 sit in the first word of a class and row, 4 to 7 in the second
     for (c = 0; c < CLASSES; c = c + 1) begin
-      step_word = cfg_step[32*(3*c+{30'd0, row})+:32];
-      class_shift[5*c+:5] = row_valid ? step_word[8*train_gear+:5] : STOP;
+      step_word = cfg_step[32*(2*(3*c+{30'd0, row})+{31'd0, train_gear[2]})+:32];
+      class_shift[5*c+:5] = row_valid ? step_word[8*train_gear[1:0]+:5] : STOP;
       class_run[c] = adapting && (class_shift[5*c+:5] != STOP);
     end
   end

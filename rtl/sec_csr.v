@@ -63,7 +63,7 @@ module sec_csr #(
     output wire [                        15:0] cfg_clip_holdoff,
     output wire [                        19:0] cfg_cancel_len,
     output wire [                        19:0] cfg_equalize_len,
-    output wire [                        19:0] cfg_gear_len,
+    output wire [                        59:0] cfg_gear_len,
     output wire [                         4:0] cfg_cancel_check,
     output wire [                        23:0] cfg_mse_eq,
     output wire [                        23:0] cfg_mse_div,

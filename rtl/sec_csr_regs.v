@@ -71,7 +71,7 @@ module sec_csr_regs #(
     output wire [                        15:0] cfg_clip_holdoff,
     output wire [                        19:0] cfg_cancel_len,
     output wire [                        19:0] cfg_equalize_len,
-    output wire [                        19:0] cfg_gear_len,
+    output wire [                        59:0] cfg_gear_len,
     output wire [                         4:0] cfg_cancel_check,
     output wire [                        23:0] cfg_mse_eq,
     output wire [                        23:0] cfg_mse_div,
@@ -113,7 +113,7 @@ module sec_csr_regs #(
   localparam SLOT_CLIP_CFG = 10;
   localparam SLOT_CANCEL_LEN = 11;
   localparam SLOT_EQUALIZE_LEN = 12;
-  localparam SLOT_GEAR_LEN = 13;
+  localparam SLOT_GEAR_LEN_0 = 13;
   localparam SLOT_CANCEL_CHECK = 14;
   localparam SLOT_MSE_EQ = 15;
   localparam SLOT_MSE_DIV = 16;
@@ -126,7 +126,9 @@ module sec_csr_regs #(
   localparam SLOT_CAPTURE_CFG = 23;
   localparam SLOT_FFE_INIT = 24;
   localparam SLOT_FILT_CFG = 25;
-  localparam SLOT_STEP0 = 26;
+  localparam SLOT_GEAR_LEN_1 = 26;
+  localparam SLOT_GEAR_LEN_2 = 27;
+  localparam SLOT_STEP0 = 28;
   localparam SLOTS = SLOT_STEP0 + STEPS;
   localparam SLOT_W = 6;
   localparam [SLOT_W-1:0] NO_SLOT = {SLOT_W{1'b1}};
@@ -143,7 +145,9 @@ module sec_csr_regs #(
         `SEC_REG_CLIP_CFG:     slot_of = SLOT_CLIP_CFG;
         `SEC_REG_CANCEL_LEN:   slot_of = SLOT_CANCEL_LEN;
         `SEC_REG_EQUALIZE_LEN: slot_of = SLOT_EQUALIZE_LEN;
-        `SEC_REG_GEAR_LEN:     slot_of = SLOT_GEAR_LEN;
+        `SEC_REG_GEAR_LEN_0:   slot_of = SLOT_GEAR_LEN_0;
+        `SEC_REG_GEAR_LEN_1:   slot_of = SLOT_GEAR_LEN_1;
+        `SEC_REG_GEAR_LEN_2:   slot_of = SLOT_GEAR_LEN_2;
         `SEC_REG_CANCEL_CHECK: slot_of = SLOT_CANCEL_CHECK;
         `SEC_REG_MSE_EQ:       slot_of = SLOT_MSE_EQ;
         `SEC_REG_MSE_DIV:      slot_of = SLOT_MSE_DIV;
@@ -184,7 +188,22 @@ module sec_csr_regs #(
         11: step_reset = `SEC_STEP_RESET_11;
         12: step_reset = `SEC_STEP_RESET_12;
         13: step_reset = `SEC_STEP_RESET_13;
-        default: step_reset = `SEC_STEP_RESET_14;
+        14: step_reset = `SEC_STEP_RESET_14;
+        15: step_reset = `SEC_STEP_RESET_15;
+        16: step_reset = `SEC_STEP_RESET_16;
+        17: step_reset = `SEC_STEP_RESET_17;
+        18: step_reset = `SEC_STEP_RESET_18;
+        19: step_reset = `SEC_STEP_RESET_19;
+        20: step_reset = `SEC_STEP_RESET_20;
+        21: step_reset = `SEC_STEP_RESET_21;
+        22: step_reset = `SEC_STEP_RESET_22;
+        23: step_reset = `SEC_STEP_RESET_23;
+        24: step_reset = `SEC_STEP_RESET_24;
+        25: step_reset = `SEC_STEP_RESET_25;
+        26: step_reset = `SEC_STEP_RESET_26;
+        27: step_reset = `SEC_STEP_RESET_27;
+        28: step_reset = `SEC_STEP_RESET_28;
+        default: step_reset = `SEC_STEP_RESET_29;
       endcase
     end
   endfunction
@@ -198,7 +217,9 @@ module sec_csr_regs #(
       if (number == SLOT_CLIP_CFG) slot_reset = 32'h0100_01FF;
       if (number == SLOT_CANCEL_LEN) slot_reset = `SEC_CANCEL_LEN_RESET;
       if (number == SLOT_EQUALIZE_LEN) slot_reset = `SEC_EQUALIZE_LEN_RESET;
-      if (number == SLOT_GEAR_LEN) slot_reset = `SEC_GEAR_LEN_RESET;
+      if (number == SLOT_GEAR_LEN_0) slot_reset = `SEC_GEAR_LEN_0_RESET;
+      if (number == SLOT_GEAR_LEN_1) slot_reset = `SEC_GEAR_LEN_1_RESET;
+      if (number == SLOT_GEAR_LEN_2) slot_reset = `SEC_GEAR_LEN_2_RESET;
       if (number == SLOT_CANCEL_CHECK) slot_reset = `SEC_CANCEL_CHECK_RESET;
       if (number == SLOT_MSE_EQ) slot_reset = `SEC_MSE_EQ_RESET;
       if (number == SLOT_MSE_DIV) slot_reset = `SEC_MSE_DIV_RESET;
@@ -223,8 +244,8 @@ module sec_csr_regs #(
       if (number >= SLOT_TRIM0 && number < SLOT_TRIM0 + PAIRS) slot_mask = 32'h0FFF_03FF;
       if (number >= SLOT_DELAY0 && number < SLOT_DELAY0 + PAIRS) slot_mask = 32'h0000_3F1F;
       if (number == SLOT_CLIP_CFG) slot_mask = 32'hFFFF_01FF;
-      if (number == SLOT_CANCEL_LEN || number == SLOT_EQUALIZE_LEN || number == SLOT_GEAR_LEN ||
-          number == SLOT_DIV_COUNT)
+      if (number == SLOT_CANCEL_LEN || number == SLOT_EQUALIZE_LEN || number == SLOT_GEAR_LEN_0 ||
+          number == SLOT_GEAR_LEN_1 || number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT)
         slot_mask = 32'h000F_FFFF;
       if (number == SLOT_CANCEL_CHECK) slot_mask = 32'h0000_001F;
       if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV) slot_mask = 32'h00FF_FFFF;
@@ -406,7 +427,9 @@ module sec_csr_regs #(
   assign cfg_clip_holdoff = rw_reg[SLOT_CLIP_CFG][31:16];
   assign cfg_cancel_len = rw_reg[SLOT_CANCEL_LEN][19:0];
   assign cfg_equalize_len = rw_reg[SLOT_EQUALIZE_LEN][19:0];
-  assign cfg_gear_len = rw_reg[SLOT_GEAR_LEN][19:0];
+  assign cfg_gear_len = {
+    rw_reg[SLOT_GEAR_LEN_2][19:0], rw_reg[SLOT_GEAR_LEN_1][19:0], rw_reg[SLOT_GEAR_LEN_0][19:0]
+  };
   assign cfg_cancel_check = rw_reg[SLOT_CANCEL_CHECK][4:0];
   assign cfg_mse_eq = rw_reg[SLOT_MSE_EQ][23:0];
   assign cfg_mse_div = rw_reg[SLOT_MSE_DIV][23:0];

@@ -91,7 +91,8 @@
 `define SEC_RESET_REQ_LEAD   1024
 
 // Adaptation
-`define SEC_GEAR_W           2
+`define SEC_GEAR_W           3
+`define SEC_GEARS            8
 `define SEC_STEP_STOP        5'd31
 `define SEC_STEP_P_CANCEL    17
 `define SEC_STEP_P_THP       12
@@ -132,7 +133,9 @@
 // Reset values of the start-up and adaptation registers
 `define SEC_CANCEL_LEN_RESET 32'h0002_0000
 `define SEC_EQUALIZE_LEN_RESET 32'h0001_4000
-`define SEC_GEAR_LEN_RESET   32'h0000_4000
+`define SEC_GEAR_LEN_0_RESET 32'h0000_4000
+`define SEC_GEAR_LEN_1_RESET 32'h0000_4000
+`define SEC_GEAR_LEN_2_RESET 32'h0000_4000
 `define SEC_CANCEL_CHECK_RESET 32'h0000_0007
 `define SEC_MSE_EQ_RESET     32'h0000_5000
 `define SEC_MSE_DIV_RESET    32'h0001_0000
@@ -141,22 +144,37 @@
 `define SEC_FFE_INIT_RESET   32'h0000_1400
 `define SEC_FILT_CFG_RESET   32'h0000_0007
 
-// Step table reset values, STEP_c_h at index 3c + h
+// Step table reset values, STEP_c_h_w at index 2(3c + h) + w
 `define SEC_STEP_RESET_0     32'h1310_0E0B
-`define SEC_STEP_RESET_1     32'h1515_151F
-`define SEC_STEP_RESET_2     32'h1515_1515
-`define SEC_STEP_RESET_3     32'h1310_0E0B
-`define SEC_STEP_RESET_4     32'h1515_151F
+`define SEC_STEP_RESET_1     32'h1313_1313
+`define SEC_STEP_RESET_2     32'h1515_151F
+`define SEC_STEP_RESET_3     32'h1515_1515
+`define SEC_STEP_RESET_4     32'h1515_1515
 `define SEC_STEP_RESET_5     32'h1515_1515
-`define SEC_STEP_RESET_6     32'h1F1F_1F1F
-`define SEC_STEP_RESET_7     32'h1312_111F
-`define SEC_STEP_RESET_8     32'h1414_1414
-`define SEC_STEP_RESET_9     32'h1F1F_1F1F
-`define SEC_STEP_RESET_10    32'h1715_1314
-`define SEC_STEP_RESET_11    32'h1818_1717
+`define SEC_STEP_RESET_6     32'h1310_0E0B
+`define SEC_STEP_RESET_7     32'h1313_1313
+`define SEC_STEP_RESET_8     32'h1515_151F
+`define SEC_STEP_RESET_9     32'h1515_1515
+`define SEC_STEP_RESET_10    32'h1515_1515
+`define SEC_STEP_RESET_11    32'h1515_1515
 `define SEC_STEP_RESET_12    32'h1F1F_1F1F
-`define SEC_STEP_RESET_13    32'h1110_0E0D
-`define SEC_STEP_RESET_14    32'h1212_1211
+`define SEC_STEP_RESET_13    32'h1F1F_1F1F
+`define SEC_STEP_RESET_14    32'h1312_111F
+`define SEC_STEP_RESET_15    32'h1313_1313
+`define SEC_STEP_RESET_16    32'h1414_1414
+`define SEC_STEP_RESET_17    32'h1414_1414
+`define SEC_STEP_RESET_18    32'h1F1F_1F1F
+`define SEC_STEP_RESET_19    32'h1F1F_1F1F
+`define SEC_STEP_RESET_20    32'h1715_1314
+`define SEC_STEP_RESET_21    32'h1717_1717
+`define SEC_STEP_RESET_22    32'h1818_1717
+`define SEC_STEP_RESET_23    32'h1818_1818
+`define SEC_STEP_RESET_24    32'h1F1F_1F1F
+`define SEC_STEP_RESET_25    32'h1F1F_1F1F
+`define SEC_STEP_RESET_26    32'h1110_0E0D
+`define SEC_STEP_RESET_27    32'h1111_1111
+`define SEC_STEP_RESET_28    32'h1212_1211
+`define SEC_STEP_RESET_29    32'h1212_1212
 
 // Swap classes
 `define SEC_SWAP_RX          2'd1
@@ -203,7 +221,7 @@
 `define SEC_REG_MSE0         14'h028
 `define SEC_REG_CANCEL_LEN   14'h040
 `define SEC_REG_EQUALIZE_LEN 14'h041
-`define SEC_REG_GEAR_LEN     14'h042
+`define SEC_REG_GEAR_LEN_0   14'h042
 `define SEC_REG_CANCEL_CHECK 14'h043
 `define SEC_REG_MSE_EQ       14'h044
 `define SEC_REG_MSE_DIV      14'h045
@@ -212,13 +230,15 @@
 `define SEC_REG_FFE_HOLD     14'h048
 `define SEC_REG_FFE_INIT     14'h049
 `define SEC_REG_FILT_CFG     14'h04A
+`define SEC_REG_GEAR_LEN_1   14'h04B
+`define SEC_REG_GEAR_LEN_2   14'h04C
 `define SEC_REG_TIMING_CFG   14'h050
 `define SEC_REG_PHASE_CFG    14'h051
 `define SEC_REG_LOCK_CFG     14'h052
 `define SEC_REG_PHASE        14'h053
 `define SEC_REG_CAPTURE_CFG  14'h058
 `define SEC_REG_STEP0        14'h060
-`define SEC_STEP_REGS        15
+`define SEC_STEP_REGS        30
 
 `define SEC_ID_VALUE         32'h5345_4301
 

@@ -92,7 +92,7 @@ module sec_top #(
   wire [                               15:0] cfg_clip_holdoff;
   wire [                               19:0] cfg_cancel_len;
   wire [                               19:0] cfg_equalize_len;
-  wire [                               19:0] cfg_gear_len;
+  wire [                               59:0] cfg_gear_len;
   wire [                                4:0] cfg_cancel_check;
   wire [                               23:0] cfg_mse_eq;
   wire [                               23:0] cfg_mse_div;

@@ -20,7 +20,7 @@ module sec_train #(
     input wire        cfg_auto_retrain,
     input wire [19:0] cfg_cancel_len,
     input wire [19:0] cfg_equalize_len,
-    input wire [19:0] cfg_gear_len,
+    input wire [59:0] cfg_gear_len,
     input wire [ 4:0] cfg_cancel_check,
     input wire [23:0] cfg_mse_eq,
     input wire [23:0] cfg_mse_div,
@@ -60,8 +60,8 @@ module sec_train #(
   localparam POWER_W = 31 + `SEC_MON_FRAC;
   localparam SHIFT_W = 5;
 
-  // The beat position saturates above three times the longest GEAR_LEN, so
-  // the gear and the phase end stay exact however long TRACK runs.
+  // The beat position saturates above the longest phase, so the phase end
+  // stays exact however long TRACK runs.
   localparam POSITION_W = LEN_W + 2;
   localparam [POSITION_W-1:0] POSITION_MAX = {POSITION_W{1'b1}};
   localparam integer INIT_BEATS = `SEC_INIT_BEATS + ECHO_TAPS + `SEC_FLUSH_EXTRA;
@@ -141,19 +141,12 @@ module sec_train #(
     end
   end
 
-  // Phase length and gear thresholds
+  // Phase length
   // position_reg counts the coming beat of the phase from 1, so it is b + 1
-  // for beat b and the compares below need no adder.
-  reg  [POSITION_W-1:0] position_reg;
-  reg  [POSITION_W-1:0] position_next;
-  reg  [    GEAR_W-1:0] gear_reg;
-  reg  [    GEAR_W-1:0] gear_next;
-  reg  [POSITION_W-1:0] phase_len;
-  reg  [    GEAR_W-1:0] gear_here;
-
-  wire [POSITION_W-1:0] gear_one = {2'b00, cfg_gear_len};
-  wire [POSITION_W-1:0] gear_two = {1'b0, cfg_gear_len, 1'b0};
-  wire [POSITION_W-1:0] gear_three = gear_one + gear_two;
+  // for beat b and the compare below needs no adder.
+  reg [POSITION_W-1:0] position_reg;
+  reg [POSITION_W-1:0] position_next;
+  reg [POSITION_W-1:0] phase_len;
 
   always @* begin
     case (state_reg)
@@ -161,12 +154,47 @@ module sec_train #(
       ST_CANCEL, ST_QUIET: phase_len = {2'b00, cfg_cancel_len};
       default: phase_len = {2'b00, cfg_equalize_len};
     endcase
+  end
 
-    if (cfg_gear_len == {LEN_W{1'b0}}) gear_here = 2'd0;
-    else if (position_reg >= gear_three) gear_here = 2'd3;
-    else if (position_reg >= gear_two) gear_here = 2'd2;
-    else if (position_reg >= gear_one) gear_here = 2'd1;
-    else gear_here = 2'd0;
+  // Gears
+  // Gear g lasts L * 2^g beats. gear_left_reg holds the beats of the current
+  // gear still to come, and L is taken from the row's GEAR_LEN in the first
+  // cycle of the phase, so a write in mid-phase waits for the next phase.
+  localparam LEFT_W = LEN_W + GEAR_W + 4;
+  localparam [GEAR_W-1:0] GEAR_LAST = {GEAR_W{1'b1}};
+
+  reg              first_reg;
+  reg [ LEN_W-1:0] gear_len_reg;
+  reg [ LEN_W-1:0] gear_len_next;
+  reg [LEFT_W-1:0] gear_left_reg;
+  reg [LEFT_W-1:0] gear_left_next;
+  reg [GEAR_W-1:0] gear_reg;
+  reg [GEAR_W-1:0] gear_next;
+  reg [ LEN_W-1:0] row_len;
+  reg              row_valid;
+  reg [ LEN_W-1:0] gear_len_now;
+  reg [LEFT_W-1:0] gear_left_now;
+  reg              gear_counting;
+  reg              gear_up;
+  reg [LEFT_W-1:0] gear_reload;
+
+  always @* begin
+    row_valid = 1'b1;
+    case (state_reg)
+      ST_CANCEL: row_len = cfg_gear_len[0+:LEN_W];
+      ST_EQUALIZE: row_len = cfg_gear_len[LEN_W+:LEN_W];
+      ST_TRACK: row_len = cfg_gear_len[2*LEN_W+:LEN_W];
+      default: begin
+        row_len   = {LEN_W{1'b0}};
+        row_valid = 1'b0;
+      end
+    endcase
+
+    gear_len_now = first_reg ? row_len : gear_len_reg;
+    gear_left_now = first_reg ? {{(LEFT_W - LEN_W) {1'b0}}, row_len} : gear_left_reg;
+    gear_counting = row_valid && (gear_len_now != {LEN_W{1'b0}}) && (gear_reg != GEAR_LAST);
+    gear_up = gear_counting && (gear_left_now == {{(LEFT_W - 1) {1'b0}}, 1'b1});
+    gear_reload = {{(LEFT_W - LEN_W) {1'b0}}, gear_len_now} << (gear_reg + 1'b1);
   end
 
   wire timed_phase = (state_reg == ST_INIT || state_reg == ST_CANCEL || state_reg == ST_QUIET ||
@@ -249,15 +277,21 @@ module sec_train #(
     diverge_next = owe_diverge && entry;
     init_start_next = entry && (state_next == ST_INIT);
 
+    gear_len_next = gear_len_now;
     if (entry) begin
       position_next = {{(POSITION_W - 1) {1'b0}}, 1'b1};
-      gear_next = 2'd0;
+      gear_next = {GEAR_W{1'b0}};
+      gear_left_next = gear_left_now;
     end else if (beat) begin
       position_next = (position_reg == POSITION_MAX) ? position_reg : position_reg + 1'b1;
-      gear_next = gear_here;
+      gear_next = gear_up ? gear_reg + 1'b1 : gear_reg;
+      if (gear_up) gear_left_next = gear_reload;
+      else if (gear_counting) gear_left_next = gear_left_now - 1'b1;
+      else gear_left_next = gear_left_now;
     end else begin
       position_next = position_reg;
       gear_next = gear_reg;
+      gear_left_next = gear_left_now;
     end
   end
 
@@ -265,7 +299,8 @@ module sec_train #(
     if (reset) begin
       state_reg <= ST_IDLE;
       position_reg <= {{(POSITION_W - 1) {1'b0}}, 1'b1};
-      gear_reg <= 2'd0;
+      gear_reg <= {GEAR_W{1'b0}};
+      first_reg <= 1'b1;
       after_reset_reg <= 1'b1;
       deferred_reg <= 1'b0;
       owe_fail_reg <= 1'b0;
@@ -280,6 +315,7 @@ module sec_train #(
       state_reg <= state_next;
       position_reg <= position_next;
       gear_reg <= gear_next;
+      first_reg <= entry;
       after_reset_reg <= 1'b0;
       deferred_reg <= deferred_next;
       owe_fail_reg <= owe_fail_next;
@@ -294,9 +330,12 @@ module sec_train #(
   end
 
   // The rate is compared with its value one cycle earlier, which reset does
-  // not need to set because IDLE ignores a change.
+  // not need to set because IDLE ignores a change. The gear length and count
+  // are loaded in the first cycle of every phase before they are used.
   always @(posedge clk) begin
     rate_reg <= cfg_rate;
+    gear_len_reg <= gear_len_next;
+    gear_left_reg <= gear_left_next;
   end
 
   assign train_state = state_reg;

@@ -160,14 +160,21 @@ def check_defs(check, defs):
 def check_registers(check, registers):
     for register in registers:
         name = register["name"]
-        key = REGISTER_ALIASES.get(name, re.sub(r"(_p|_c_h)$", "", name))
+        # STEP_c_h_w is word w of the step row of class c and phase h
+        word = re.fullmatch(r"STEP_c_h_(\d)", name)
+        key = "STEP" if word else REGISTER_ALIASES.get(name, re.sub(r"(_p|_c_h)$", "", name))
         source = f"interface.rst {name}"
 
         # Address
-        address = register["addr"].replace("3c", "3 * c")
+        address = re.sub(r"(\d)\(", r"\1 * (", register["addr"].replace("3c", "3 * c"))
         if "+" in address:
-            check.equal(f"SEC_REG_{key}0", int(address.split("+")[0], 16), source)
-            if "c" in address:
+            if not word or word.group(1) == "0":
+                check.equal(f"SEC_REG_{key}0", int(address.split("+")[0], 16), source)
+            if word:
+                grid = list(itertools.product(range(5), range(3)))
+                w = int(word.group(1))
+                cases = [((c, h, w), eval(address, {}, {"c": c, "h": h})) for c, h in grid]
+            elif "c" in address:
                 grid = list(itertools.product(range(5), range(3)))
                 cases = [((c, h), eval(address, {}, {"c": c, "h": h})) for c, h in grid]
             else:
@@ -180,12 +187,14 @@ def check_registers(check, registers):
         reset, resettable, writable = 0, True, False
         for field in register["fields"]:
             writable |= field["access"] == "RW"
-            if field["name"] == "GEAR0 to GEAR3":
+            gears = re.fullmatch(r"GEAR(\d) to GEAR(\d)", field["name"])
+            if gears:
+                first = int(gears.group(1))
                 spans = [bit_mask(bits.strip()) for bits in field["bits"].split(",")]
                 check.function(f"SEC_{key}_GEAR_SHIFT",
-                               [((g,), low) for g, (low, _) in enumerate(spans)], source)
+                               [((first + g,), low) for g, (low, _) in enumerate(spans)], source)
                 check.function(f"SEC_{key}_GEAR_MASK",
-                               [((g,), mask) for g, (_, mask) in enumerate(spans)], source)
+                               [((first + g,), mask) for g, (_, mask) in enumerate(spans)], source)
                 resettable = False
                 continue
             low, mask = bit_mask(field["bits"])
@@ -234,9 +243,13 @@ def check_steps(check, steps):
             continue
         for h, gears in enumerate(row[1:]):
             shifts = [int(text) for text in gears.split(",")]
-            value = sum(shift << (8 * g) for g, shift in enumerate(shifts))
-            check.equal(f"SEC_STEP_RESET_{3 * int(match.group(1)) + h}", value,
-                        f"interface.rst step table {row[0]}")
+            if len(shifts) != 8:
+                check.errors.append(f"interface.rst step table: {len(shifts)} gears in '{row[0]}'")
+                continue
+            for w in range(2):
+                value = sum(shift << (8 * g) for g, shift in enumerate(shifts[4 * w:4 * w + 4]))
+                check.equal(f"SEC_STEP_RESET_{2 * (3 * int(match.group(1)) + h) + w}", value,
+                            f"interface.rst step table {row[0]}")
 
 
 def main(argv):

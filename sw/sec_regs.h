@@ -62,7 +62,7 @@
 #define SEC_REG_MSE0          0x028u
 #define SEC_REG_CANCEL_LEN    0x040u
 #define SEC_REG_EQUALIZE_LEN  0x041u
-#define SEC_REG_GEAR_LEN      0x042u
+#define SEC_REG_GEAR_LEN_0    0x042u
 #define SEC_REG_CANCEL_CHECK  0x043u
 #define SEC_REG_MSE_EQ        0x044u
 #define SEC_REG_MSE_DIV       0x045u
@@ -71,13 +71,15 @@
 #define SEC_REG_FFE_HOLD      0x048u
 #define SEC_REG_FFE_INIT      0x049u
 #define SEC_REG_FILT_CFG      0x04Au
+#define SEC_REG_GEAR_LEN_1    0x04Bu
+#define SEC_REG_GEAR_LEN_2    0x04Cu
 #define SEC_REG_TIMING_CFG    0x050u
 #define SEC_REG_PHASE_CFG     0x051u
 #define SEC_REG_LOCK_CFG      0x052u
 #define SEC_REG_PHASE         0x053u
 #define SEC_REG_CAPTURE_CFG   0x058u
 #define SEC_REG_STEP0         0x060u
-#define SEC_STEP_REGS         15
+#define SEC_STEP_REGS         30
 
 /* Per-pair registers, p = 0 to 3 */
 #define SEC_REG_TRIM(p)        (SEC_REG_TRIM0 + (p))
@@ -86,8 +88,9 @@
 #define SEC_REG_SNR(p)         (SEC_REG_SNR0 + (p))
 #define SEC_REG_MSE(p)         (SEC_REG_MSE0 + (p))
 
-/* Step table, class c (echo 0, NEXT 1, FEXT 2, FFE 3, DFE 4), phase h (CANCEL 0, EQUALIZE 1, TRACK 2) */
-#define SEC_REG_STEP(c, h)     (SEC_REG_STEP0 + 3u * (c) + (h))
+/* Step table, class c (echo 0, NEXT 1, FEXT 2, FFE 3, DFE 4), phase h (CANCEL 0, EQUALIZE 1,
+   TRACK 2), word w (gears 0 to 3 in word 0, gears 4 to 7 in word 1) */
+#define SEC_REG_STEP(c, h, w)  (SEC_REG_STEP0 + 2u * (3u * (c) + (h)) + (w))
 
 /* ID, BUILD, TAPS, TAPS2 */
 #define SEC_ID_VALUE                0x53454301u
@@ -233,9 +236,15 @@
 #define SEC_EQUALIZE_LEN_LEN_SHIFT      0
 #define SEC_EQUALIZE_LEN_LEN_MASK       0x000FFFFFu
 #define SEC_EQUALIZE_LEN_RESET          0x00014000u
-#define SEC_GEAR_LEN_LEN_SHIFT          0
-#define SEC_GEAR_LEN_LEN_MASK           0x000FFFFFu
-#define SEC_GEAR_LEN_RESET              0x00004000u
+#define SEC_GEAR_LEN_0_LEN_SHIFT        0
+#define SEC_GEAR_LEN_0_LEN_MASK         0x000FFFFFu
+#define SEC_GEAR_LEN_0_RESET            0x00004000u
+#define SEC_GEAR_LEN_1_LEN_SHIFT        0
+#define SEC_GEAR_LEN_1_LEN_MASK         0x000FFFFFu
+#define SEC_GEAR_LEN_1_RESET            0x00004000u
+#define SEC_GEAR_LEN_2_LEN_SHIFT        0
+#define SEC_GEAR_LEN_2_LEN_MASK         0x000FFFFFu
+#define SEC_GEAR_LEN_2_RESET            0x00004000u
 #define SEC_CANCEL_CHECK_SHIFT_SHIFT    0
 #define SEC_CANCEL_CHECK_SHIFT_MASK     0x0000001Fu
 #define SEC_CANCEL_CHECK_RESET          0x00000007u
@@ -289,25 +298,40 @@
 #define SEC_CAPTURE_CFG_PAIR_MASK    0x30000000u
 #define SEC_CAPTURE_CFG_RESET        0x01400000u
 
-/* STEP_c_h, one 5-bit step shift per gear g = 0 to 3 (31 stops the class) */
-#define SEC_STEP_GEAR_SHIFT(g)  (8u * (g))
+/* STEP_c_h_w, one 5-bit step shift per gear g, in word g / 4 (31 stops the class) */
+#define SEC_STEP_GEAR_SHIFT(g)  (8u * ((g) % 4u))
 #define SEC_STEP_GEAR_MASK(g)   (0x1Fu << SEC_STEP_GEAR_SHIFT(g))
 
-/* STEP_c_h after reset, n = 3c + h */
+/* STEP_c_h_w after reset, n = 2(3c + h) + w */
 #define SEC_STEP_RESET_0  0x13100E0Bu
-#define SEC_STEP_RESET_1  0x1515151Fu
-#define SEC_STEP_RESET_2  0x15151515u
-#define SEC_STEP_RESET_3  0x13100E0Bu
-#define SEC_STEP_RESET_4  0x1515151Fu
+#define SEC_STEP_RESET_1  0x13131313u
+#define SEC_STEP_RESET_2  0x1515151Fu
+#define SEC_STEP_RESET_3  0x15151515u
+#define SEC_STEP_RESET_4  0x15151515u
 #define SEC_STEP_RESET_5  0x15151515u
-#define SEC_STEP_RESET_6  0x1F1F1F1Fu
-#define SEC_STEP_RESET_7  0x1312111Fu
-#define SEC_STEP_RESET_8  0x14141414u
-#define SEC_STEP_RESET_9  0x1F1F1F1Fu
-#define SEC_STEP_RESET_10 0x17151314u
-#define SEC_STEP_RESET_11 0x18181717u
+#define SEC_STEP_RESET_6  0x13100E0Bu
+#define SEC_STEP_RESET_7  0x13131313u
+#define SEC_STEP_RESET_8  0x1515151Fu
+#define SEC_STEP_RESET_9  0x15151515u
+#define SEC_STEP_RESET_10 0x15151515u
+#define SEC_STEP_RESET_11 0x15151515u
 #define SEC_STEP_RESET_12 0x1F1F1F1Fu
-#define SEC_STEP_RESET_13 0x11100E0Du
-#define SEC_STEP_RESET_14 0x12121211u
+#define SEC_STEP_RESET_13 0x1F1F1F1Fu
+#define SEC_STEP_RESET_14 0x1312111Fu
+#define SEC_STEP_RESET_15 0x13131313u
+#define SEC_STEP_RESET_16 0x14141414u
+#define SEC_STEP_RESET_17 0x14141414u
+#define SEC_STEP_RESET_18 0x1F1F1F1Fu
+#define SEC_STEP_RESET_19 0x1F1F1F1Fu
+#define SEC_STEP_RESET_20 0x17151314u
+#define SEC_STEP_RESET_21 0x17171717u
+#define SEC_STEP_RESET_22 0x18181717u
+#define SEC_STEP_RESET_23 0x18181818u
+#define SEC_STEP_RESET_24 0x1F1F1F1Fu
+#define SEC_STEP_RESET_25 0x1F1F1F1Fu
+#define SEC_STEP_RESET_26 0x11100E0Du
+#define SEC_STEP_RESET_27 0x11111111u
+#define SEC_STEP_RESET_28 0x12121211u
+#define SEC_STEP_RESET_29 0x12121212u
 
 #endif

@@ -5,7 +5,7 @@ REGS_OUT := $(BUILD)/infra
 REGS_USE := SEC_ECHO_WORD(3, 319), SEC_NEXT_WORD(3, 2, 127), SEC_FEXT_WORD(3, 2, 17), \
             SEC_FFE_WORD(3, 31), SEC_DFE_WORD(3, 24), SEC_THP_WORD(3, 24), SEC_REG_TRIM(3), \
             SEC_REG_DELAY(3), SEC_REG_CLIP_COUNT(3), SEC_REG_SNR(3), SEC_REG_MSE(3), \
-            SEC_REG_STEP(4, 2), SEC_STEP_GEAR_MASK(3)
+            SEC_REG_STEP(4, 2, 1), SEC_STEP_GEAR_MASK(7)
 
 .PHONY: test-regs_header
 test-regs_header:

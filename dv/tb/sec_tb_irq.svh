@@ -20,15 +20,16 @@ string irq_names[`SEC_IRQ_W] = '{
 
 string irq_results[$];
 
-// Step table for start-ups with 4096-beat phases and gears of 1024 beats.
+// Step table for start-ups with 4096-beat phases and a first gear of 1024 beats,
+// gears 4 to 7 at the shift of gear 3.
 // The reset table holds some classes at gear 0 of EQUALIZE, which only pays
 // off with the reset phase lengths, so these tests write their own.
 logic [31:0] short_steps[`SEC_STEP_REGS] = '{
-    32'h100e_0c0a, 32'h1212_1110, 32'h1212_1212,
-    32'h100e_0c0a, 32'h1212_1110, 32'h1212_1212,
-    32'h1f1f_1f1f, 32'h1210_0e0c, 32'h1212_1212,
-    32'h1f1f_1f1f, 32'h1412_100e, 32'h1414_1414,
-    32'h1f1f_1f1f, 32'h110f_0d0b, 32'h1111_1111
+    32'h100e_0c0a, 32'h1010_1010, 32'h1212_1110, 32'h1212_1212, 32'h1212_1212, 32'h1212_1212,
+    32'h100e_0c0a, 32'h1010_1010, 32'h1212_1110, 32'h1212_1212, 32'h1212_1212, 32'h1212_1212,
+    32'h1f1f_1f1f, 32'h1f1f_1f1f, 32'h1210_0e0c, 32'h1212_1212, 32'h1212_1212, 32'h1212_1212,
+    32'h1f1f_1f1f, 32'h1f1f_1f1f, 32'h1412_100e, 32'h1414_1414, 32'h1414_1414, 32'h1414_1414,
+    32'h1f1f_1f1f, 32'h1f1f_1f1f, 32'h110f_0d0b, 32'h1111_1111, 32'h1111_1111, 32'h1111_1111
 };
 
 task automatic short_steps_write();
@@ -539,12 +540,17 @@ task automatic training_reset_values();
   logic [31:0] steps[`SEC_STEP_REGS] = '{
       `SEC_STEP_RESET_0, `SEC_STEP_RESET_1, `SEC_STEP_RESET_2, `SEC_STEP_RESET_3, `SEC_STEP_RESET_4,
       `SEC_STEP_RESET_5, `SEC_STEP_RESET_6, `SEC_STEP_RESET_7, `SEC_STEP_RESET_8, `SEC_STEP_RESET_9,
-      `SEC_STEP_RESET_10, `SEC_STEP_RESET_11, `SEC_STEP_RESET_12, `SEC_STEP_RESET_13, `SEC_STEP_RESET_14
+      `SEC_STEP_RESET_10, `SEC_STEP_RESET_11, `SEC_STEP_RESET_12, `SEC_STEP_RESET_13, `SEC_STEP_RESET_14,
+      `SEC_STEP_RESET_15, `SEC_STEP_RESET_16, `SEC_STEP_RESET_17, `SEC_STEP_RESET_18, `SEC_STEP_RESET_19,
+      `SEC_STEP_RESET_20, `SEC_STEP_RESET_21, `SEC_STEP_RESET_22, `SEC_STEP_RESET_23, `SEC_STEP_RESET_24,
+      `SEC_STEP_RESET_25, `SEC_STEP_RESET_26, `SEC_STEP_RESET_27, `SEC_STEP_RESET_28, `SEC_STEP_RESET_29
   };
   for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, steps[c]);
   mm_write(`SEC_REG_CANCEL_LEN, `SEC_CANCEL_LEN_RESET);
   mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
-  mm_write(`SEC_REG_GEAR_LEN, `SEC_GEAR_LEN_RESET);
+  mm_write(`SEC_REG_GEAR_LEN_0, `SEC_GEAR_LEN_0_RESET);
+  mm_write(`SEC_REG_GEAR_LEN_1, `SEC_GEAR_LEN_1_RESET);
+  mm_write(`SEC_REG_GEAR_LEN_2, `SEC_GEAR_LEN_2_RESET);
   mm_write(`SEC_REG_CANCEL_CHECK, `SEC_CANCEL_CHECK_RESET);
   mm_write(`SEC_REG_MSE_EQ, `SEC_MSE_EQ_RESET);
   mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);

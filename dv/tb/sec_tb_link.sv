@@ -411,7 +411,9 @@ module sec_tb_link #(
     if (phase_beats != 0) begin
       mm_write(port, `SEC_REG_CANCEL_LEN, phase_beats);
       mm_write(port, `SEC_REG_EQUALIZE_LEN, phase_beats);
-      mm_write(port, `SEC_REG_GEAR_LEN, phase_beats / 4);
+      mm_write(port, `SEC_REG_GEAR_LEN_0, phase_beats / 4);
+      mm_write(port, `SEC_REG_GEAR_LEN_1, phase_beats / 4);
+      mm_write(port, `SEC_REG_GEAR_LEN_2, phase_beats / 4);
     end
     mm_write(port, `SEC_REG_CANCEL_CHECK, 32'h0);
     mm_write(port, `SEC_REG_MSE_EQ, 32'h00ff_ffff);

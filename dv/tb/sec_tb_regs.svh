@@ -22,13 +22,14 @@ logic [`SEC_MM_ADDR_W-1:0] unmapped_probe[] = '{
     14'h0100, 14'h0800, 14'h0fff, 14'h3000, 14'h3fff
 };
 
-// Step table after reset, STEP_c_h at index 3c + h, GEAR0 in the low byte
+// Step table after reset, STEP_c_h_w at index 2(3c + h) + w, the lowest gear of a word in
+// its low byte
 logic [31:0] step_reset[`SEC_STEP_REGS] = '{
-    32'h1310_0e0b, 32'h1515_151f, 32'h1515_1515,
-    32'h1310_0e0b, 32'h1515_151f, 32'h1515_1515,
-    32'h1f1f_1f1f, 32'h1312_111f, 32'h1414_1414,
-    32'h1f1f_1f1f, 32'h1715_1314, 32'h1818_1717,
-    32'h1f1f_1f1f, 32'h1110_0e0d, 32'h1212_1211
+    32'h1310_0e0b, 32'h1313_1313, 32'h1515_151f, 32'h1515_1515, 32'h1515_1515, 32'h1515_1515,
+    32'h1310_0e0b, 32'h1313_1313, 32'h1515_151f, 32'h1515_1515, 32'h1515_1515, 32'h1515_1515,
+    32'h1f1f_1f1f, 32'h1f1f_1f1f, 32'h1312_111f, 32'h1313_1313, 32'h1414_1414, 32'h1414_1414,
+    32'h1f1f_1f1f, 32'h1f1f_1f1f, 32'h1715_1314, 32'h1717_1717, 32'h1818_1717, 32'h1818_1818,
+    32'h1f1f_1f1f, 32'h1f1f_1f1f, 32'h1110_0e0d, 32'h1111_1111, 32'h1212_1211, 32'h1212_1212
 };
 
 function automatic void reg_add(logic [`SEC_MM_ADDR_W-1:0] address, string name,
@@ -61,7 +62,7 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_CLIP_CFG, "CLIP_CFG", REG_RW, 32'h0100_01ff, 32'hffff_01ff);
   reg_add(`SEC_REG_CANCEL_LEN, "CANCEL_LEN", REG_RW, 32'h0002_0000, 32'h000f_ffff);
   reg_add(`SEC_REG_EQUALIZE_LEN, "EQUALIZE_LEN", REG_RW, 32'h0001_4000, 32'h000f_ffff);
-  reg_add(`SEC_REG_GEAR_LEN, "GEAR_LEN", REG_RW, 32'h0000_4000, 32'h000f_ffff);
+  reg_add(`SEC_REG_GEAR_LEN_0, "GEAR_LEN_0", REG_RW, 32'h0000_4000, 32'h000f_ffff);
   reg_add(`SEC_REG_CANCEL_CHECK, "CANCEL_CHECK", REG_RW, 32'h0000_0007, 32'h0000_001f);
   reg_add(`SEC_REG_MSE_EQ, "MSE_EQ_THRESH", REG_RW, 32'h0000_5000, 32'h00ff_ffff);
   reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, 32'h0001_0000, 32'h00ff_ffff);
@@ -70,14 +71,16 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'h8000_0000, 32'h8003_ffff);
   reg_add(`SEC_REG_FFE_INIT, "FFE_INIT", REG_RW, 32'h0000_1400, 32'h0003_ffff);
   reg_add(`SEC_REG_FILT_CFG, "FILT_CFG", REG_RW, 32'h0000_0007, 32'h0000_000f);
+  reg_add(`SEC_REG_GEAR_LEN_1, "GEAR_LEN_1", REG_RW, 32'h0000_4000, 32'h000f_ffff);
+  reg_add(`SEC_REG_GEAR_LEN_2, "GEAR_LEN_2", REG_RW, 32'h0000_4000, 32'h000f_ffff);
   reg_add(`SEC_REG_TIMING_CFG, "TIMING_CFG", REG_RW, 32'h0010_080f, 32'h001f_1f0f);
   reg_add(`SEC_REG_PHASE_CFG, "PHASE_CFG", REG_RW, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_LOCK_CFG, "LOCK_CFG", REG_RW, 32'h0000_0100, 32'h0000_ffff);
   reg_add(`SEC_REG_PHASE, "PHASE", REG_RO, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_CAPTURE_CFG, "CAPTURE_CFG", REG_RW, 32'h0140_0000, 32'h31ff_01ff);
   for (int c = 0; c < `SEC_STEP_REGS; c++)
-    reg_add(`SEC_REG_STEP0 + c, $sformatf("STEP_%0d_%0d", c / 3, c % 3), REG_RW, step_reset[c],
-            32'h1f1f_1f1f);
+    reg_add(`SEC_REG_STEP0 + c, $sformatf("STEP_%0d_%0d_%0d", c / 6, c / 2 % 3, c % 2), REG_RW,
+            step_reset[c], 32'h1f1f_1f1f);
 endfunction
 
 function automatic int reg_find(logic [`SEC_MM_ADDR_W-1:0] address);

@@ -45,11 +45,12 @@ task automatic filtered_set(bit filtered);
   ctrl_write(value);
 endtask
 
-// One shift for all four gears of a class in one phase row
+// One shift for all eight gears of a class in one phase row
 task automatic step_write(int filter_class, int row, int shift);
   logic [31:0] word = 0;
   for (int gear = 0; gear < 4; gear++) word[8*gear+:5] = 5'(shift);
-  mm_write(`SEC_REG_STEP0 + 3 * filter_class + row, word);
+  mm_write(`SEC_REG_STEP0 + 2 * (3 * filter_class + row), word);
+  mm_write(`SEC_REG_STEP0 + 2 * (3 * filter_class + row) + 1, word);
 endtask
 
 // Short phases and checks that pass on any progress: CANCEL needs some
@@ -59,7 +60,9 @@ endtask
 task automatic training_short(int phase_beats);
   mm_write(`SEC_REG_CANCEL_LEN, phase_beats);
   mm_write(`SEC_REG_EQUALIZE_LEN, phase_beats);
-  mm_write(`SEC_REG_GEAR_LEN, phase_beats / 4);
+  mm_write(`SEC_REG_GEAR_LEN_0, phase_beats / 4);
+  mm_write(`SEC_REG_GEAR_LEN_1, phase_beats / 4);
+  mm_write(`SEC_REG_GEAR_LEN_2, phase_beats / 4);
   mm_write(`SEC_REG_CANCEL_CHECK, 32'h0);
   mm_write(`SEC_REG_MSE_EQ, 32'h00ff_ffff);
   mm_write(`SEC_REG_MSE_DIV, 32'h00ff_ffff);

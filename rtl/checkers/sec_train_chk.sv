@@ -9,7 +9,6 @@ module sec_train_chk #(
     input logic                             reset,
     input logic                             beat,
     input logic                             cfg_auto_retrain,
-    input logic [                     19:0] cfg_gear_len,
     input logic                             cmd_start,
     input logic                             cmd_halt,
     input logic                             swap_pending,
@@ -145,28 +144,21 @@ module sec_train_chk #(
   assert property (@(posedge clk) disable iff (reset) diverge |-> state_before == TRACK);
 
   // Gear
-  // A longer GEAR_LEN may lower the gear in mid-phase, because the gear is
-  // computed from the GEAR_LEN of each beat. Every other step is upward.
-  logic [19:0] gear_len_seen;
-  logic gear_len_valid;
-  wire         gear_len_longer = gear_len_valid && gear_len_seen != 20'd0 &&
-      (cfg_gear_len == 20'd0 || cfg_gear_len > gear_len_seen);
-
-  always_ff @(posedge clk) begin
-    if (reset || entry) gear_len_valid <= 1'b0;
-    else if (beat) gear_len_valid <= 1'b1;
-    if (beat) gear_len_seen <= cfg_gear_len;
-  end
-
+  // Within a phase the gear only climbs, one gear per beat at most, and the
+  // states without a step-table row stay at gear 0.
   a_gear_zero_on_entry :
-  assert property (@(posedge clk) disable iff (reset) entry |=> train_gear == 2'd0);
+  assert property (@(posedge clk) disable iff (reset) entry |=> train_gear == '0);
 
-  a_gear_rises :
+  a_gear_steps_up :
   assert property (@(posedge clk) disable iff (reset)
-      !entry && !(beat && gear_len_longer) |=> train_gear >= gear_before);
+      !entry |=> train_gear == gear_before || (gear_before != '1 && train_gear == gear_before + 1'b1));
 
   a_gear_moves_on_beats :
   assert property (@(posedge clk) disable iff (reset) !entry && !beat |=> train_gear == gear_before);
+
+  a_gear_zero_without_row :
+  assert property (@(posedge clk) disable iff (reset)
+      train_state != CANCEL && train_state != EQUALIZE && train_state != TRACK |-> train_gear == '0);
 
   // Monitors
   localparam logic [POWER_W-1:0] MSE_MAX = (POWER_W'(1) << `SEC_MSE_W) - POWER_W'(1);
@@ -212,7 +204,6 @@ bind sec_train sec_train_chk u_chk (
     .reset(reset),
     .beat(beat),
     .cfg_auto_retrain(cfg_auto_retrain),
-    .cfg_gear_len(cfg_gear_len),
     .cmd_start(cmd_start),
     .cmd_halt(cmd_halt),
     .swap_pending(swap_pending),

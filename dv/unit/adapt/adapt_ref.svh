@@ -162,7 +162,8 @@ function automatic int class_shift(int step_class);
     `SEC_ST_TRACK: row = 2;
     default: return 31;
   endcase
-  return int'((cur_step >> (32 * (3 * step_class + row) + 8 * cur_gear)) & 32'h1f);
+  return int'((cur_step >> (32 * (2 * (3 * step_class + row) + cur_gear / 4) + 8 * (cur_gear % 4))) &
+               32'h1f);
 endfunction
 
 function automatic bit adapting_state();

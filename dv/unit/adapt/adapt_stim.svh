@@ -3,6 +3,21 @@
 // echo line for the filtered-error runs.
 
 localparam [`SEC_STEP_REGS*32-1:0] STEP_RESET = {
+  `SEC_STEP_RESET_29,
+  `SEC_STEP_RESET_28,
+  `SEC_STEP_RESET_27,
+  `SEC_STEP_RESET_26,
+  `SEC_STEP_RESET_25,
+  `SEC_STEP_RESET_24,
+  `SEC_STEP_RESET_23,
+  `SEC_STEP_RESET_22,
+  `SEC_STEP_RESET_21,
+  `SEC_STEP_RESET_20,
+  `SEC_STEP_RESET_19,
+  `SEC_STEP_RESET_18,
+  `SEC_STEP_RESET_17,
+  `SEC_STEP_RESET_16,
+  `SEC_STEP_RESET_15,
   `SEC_STEP_RESET_14,
   `SEC_STEP_RESET_13,
   `SEC_STEP_RESET_12,
@@ -146,7 +161,7 @@ task automatic stim_start();
   nxt_step = STEP_RESET;
   if (closed_loop) begin
     nxt_step = {`SEC_STEP_REGS{32'h1F1F_1F1F}};
-    nxt_step[32*(3*CLASS_ECHO+2)+:5] = LOOP_SHIFT;
+    nxt_step[32*(2*(3*CLASS_ECHO+2))+:5] = LOOP_SHIFT;
   end
   nxt_ing_valid = 0;
   nxt_ing_clip = 0;
@@ -202,7 +217,7 @@ task automatic state_cycle();
   if (gear_left > 0) gear_left--;
   else begin
     gear_left = pick(100, 600);
-    if (nxt_gear != 3) nxt_gear = nxt_gear + 1;
+    if (nxt_gear != `SEC_GEARS - 1) nxt_gear = nxt_gear + 1;
   end
   if (state_left > 0) begin
     state_left--;
@@ -281,7 +296,8 @@ task automatic controls_cycle();
   if (chance(250)) begin
     int row = (nxt_state == `SEC_ST_CANCEL) ? 0 : (nxt_state == `SEC_ST_EQUALIZE) ? 1 : 2;
     for (int step_class = 0; step_class < 5; step_class++)
-    for (int gear = 0; gear < 4; gear++) nxt_step[32*(3*step_class+row)+8*gear+:5] = 5'(pick(0, 2));
+    for (int gear = 0; gear < `SEC_GEARS; gear++)
+    nxt_step[32*(2*(3*step_class+row)+gear/4)+8*(gear%4)+:5] = 5'(pick(0, 2));
   end
 endtask
 
@@ -297,7 +313,8 @@ task automatic ending_cycle();
   if (nxt_state != `SEC_ST_TRACK) begin
     enter(`SEC_ST_TRACK, 1000);
     for (int step_class = 0; step_class < 5; step_class++)
-    for (int gear = 0; gear < 4; gear++) nxt_step[32*(3*step_class+2)+8*gear+:5] = 5'(pick(5, 30));
+    for (int gear = 0; gear < `SEC_GEARS; gear++)
+    nxt_step[32*(2*(3*step_class+2)+gear/4)+8*(gear%4)+:5] = 5'(pick(5, 30));
   end
   freeze_left = 0;
   swap_left = 0;

@@ -94,7 +94,7 @@ module tb_adapt #(
   logic cur_drain, nxt_drain;
   logic [PAIRS-1:0] cur_diag, nxt_diag;
   logic [2:0] cur_state, nxt_state;
-  logic [1:0] cur_gear, nxt_gear;
+  logic [`SEC_GEAR_W-1:0] cur_gear, nxt_gear;
   logic cur_init_start, nxt_init_start;
   logic cur_ing_valid, nxt_ing_valid;
   logic [PAIRS-1:0] cur_ing_clip, nxt_ing_clip;

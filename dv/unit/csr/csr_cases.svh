@@ -24,7 +24,8 @@
     if (cfg_clip_level !== ref_rw['h018][8:0] || cfg_clip_holdoff !== ref_rw['h018][31:16])
       fail("CLIP_CFG outputs");
     if (cfg_cancel_len !== ref_rw['h040][19:0] || cfg_equalize_len !== ref_rw['h041][19:0] ||
-        cfg_gear_len !== ref_rw['h042][19:0] || cfg_cancel_check !== ref_rw['h043][4:0])
+        cfg_gear_len !== {ref_rw['h04C][19:0], ref_rw['h04B][19:0], ref_rw['h042][19:0]} ||
+        cfg_cancel_check !== ref_rw['h043][4:0])
       fail("phase length outputs");
     if (cfg_mse_eq !== ref_rw['h044][23:0] || cfg_mse_div !== ref_rw['h045][23:0] ||
         cfg_div_count !== ref_rw['h046][19:0] || cfg_mse_leak !== ref_rw['h047][3:0])
@@ -151,7 +152,7 @@
     int id_swap;
     longint unsigned writes_then;
 
-    int unmapped[] = '{'h007, 'h00A, 'h01C, 'h030, 'h04B, 'h054, 'h06F, 'h0FF, 'h100, 'hFFF, 'h3000, 'h3FFF};
+    int unmapped[] = '{'h007, 'h00A, 'h01C, 'h030, 'h04D, 'h054, 'h07E, 'h0FF, 'h100, 'hFFF, 'h3000, 'h3FFF};
     int holes[] = '{'hBC0, 'hBFF, 'hCE0, 'hCFF, 'hD00, 'hD5F, 'hD60, 'hFFF};
     int read_only[] = '{'h000, 'h001, 'h002, 'h003, 'h006, 'h024, 'h027, 'h028, 'h02B, 'h053};
     int refused[] = '{'h007, 'h030, 'h0FF, 'h100, 'h3000, SHADOW + 'hCE0, SHADOW + 'hD00, LIVE + 'hFFF};
@@ -260,7 +261,8 @@
   task automatic case_lanes();
     int id;
     int registers[] = '{'h004, 'h009, 'h010, 'h013, 'h015, 'h018, 'h040, 'h044, 'h047, 'h048,
-                        'h049, 'h04A, 'h050, 'h051, 'h052, 'h058, 'h060, 'h06E};
+                        'h049, 'h04A, 'h04B, 'h04C, 'h050, 'h051, 'h052, 'h058, 'h060, 'h06F,
+                        'h07D};
     foreach (registers[index]) begin
       for (int be = 0; be < 16; be++) begin
         expect_write(registers[index], $urandom(), 4'(be), "register lanes");

@@ -49,14 +49,16 @@
 
   // Registers whose outputs we watch, with the output value of each
   function automatic bit order_watched(int index);
-    return index inside {'h040, 'h041, 'h042, 'h044, 'h045, 'h046, ['h060 : 'h06E]};
+    return index inside {'h040, 'h041, 'h042, 'h044, 'h045, 'h046, 'h04B, 'h04C, ['h060 : 'h07D]};
   endfunction
 
   function automatic logic [31:0] order_output(int index);
     case (index)
       'h040: return 32'(cfg_cancel_len);
       'h041: return 32'(cfg_equalize_len);
-      'h042: return 32'(cfg_gear_len);
+      'h042: return 32'(cfg_gear_len[19:0]);
+      'h04B: return 32'(cfg_gear_len[39:20]);
+      'h04C: return 32'(cfg_gear_len[59:40]);
       'h044: return 32'(cfg_mse_eq);
       'h045: return 32'(cfg_mse_div);
       'h046: return 32'(cfg_div_count);
@@ -81,7 +83,7 @@
     effect_t effect;
     if (!order_on) output_then.delete();
     else begin
-      for (int index = 'h040; index <= 'h06E; index++) begin
+      for (int index = 'h040; index <= 'h07D; index++) begin
         if (!order_watched(index)) continue;
         if (!reset && output_then.exists(index) && order_output(index) !== output_then[index]) begin
           effect.cycle = cycle;

@@ -25,9 +25,9 @@
     if (index == 'h005) return KIND_CMD;
     if (index == 'h008) return KIND_W1C;
     if (index inside {['h020 : 'h023]}) return KIND_WC;
-    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04A], ['h050 : 'h052], 'h058})
+    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04C], ['h050 : 'h052], 'h058})
       return KIND_RW;
-    if (index inside {['h060 : 'h06E]}) return KIND_RW;
+    if (index inside {['h060 : 'h07D]}) return KIND_RW;
     return KIND_NONE;
   endfunction
 
@@ -37,7 +37,7 @@
       'h004: return 32'h7F;
       'h009: return 32'h3FFFF;
       'h018: return {16'hFFFF, 7'd0, 9'h1FF};
-      'h040, 'h041, 'h042, 'h046: return 32'hFFFFF;
+      'h040, 'h041, 'h042, 'h046, 'h04B, 'h04C: return 32'hFFFFF;
       'h043: return 32'h1F;
       'h044, 'h045: return 32'hFFFFFF;
       'h047: return 32'hF;
@@ -51,7 +51,7 @@
       default: begin
         if (index inside {['h010 : 'h013]}) return {4'd0, 12'hFFF, 6'd0, 10'h3FF};
         if (index inside {['h014 : 'h017]}) return {18'd0, 6'h3F, 3'd0, 5'h1F};
-        if (index inside {['h060 : 'h06E]}) return {3'd0, 5'h1F, 3'd0, 5'h1F, 3'd0, 5'h1F, 3'd0, 5'h1F};
+        if (index inside {['h060 : 'h07D]}) return {3'd0, 5'h1F, 3'd0, 5'h1F, 3'd0, 5'h1F, 3'd0, 5'h1F};
         return 32'h0;
       end
     endcase
@@ -75,7 +75,22 @@
       11: return `SEC_STEP_RESET_11;
       12: return `SEC_STEP_RESET_12;
       13: return `SEC_STEP_RESET_13;
-      default: return `SEC_STEP_RESET_14;
+      14: return `SEC_STEP_RESET_14;
+      15: return `SEC_STEP_RESET_15;
+      16: return `SEC_STEP_RESET_16;
+      17: return `SEC_STEP_RESET_17;
+      18: return `SEC_STEP_RESET_18;
+      19: return `SEC_STEP_RESET_19;
+      20: return `SEC_STEP_RESET_20;
+      21: return `SEC_STEP_RESET_21;
+      22: return `SEC_STEP_RESET_22;
+      23: return `SEC_STEP_RESET_23;
+      24: return `SEC_STEP_RESET_24;
+      25: return `SEC_STEP_RESET_25;
+      26: return `SEC_STEP_RESET_26;
+      27: return `SEC_STEP_RESET_27;
+      28: return `SEC_STEP_RESET_28;
+      default: return `SEC_STEP_RESET_29;
     endcase
   endfunction
 
@@ -85,7 +100,9 @@
       'h018: return {16'h0100, 16'h01FF};
       'h040: return `SEC_CANCEL_LEN_RESET;
       'h041: return `SEC_EQUALIZE_LEN_RESET;
-      'h042: return `SEC_GEAR_LEN_RESET;
+      'h042: return `SEC_GEAR_LEN_0_RESET;
+      'h04B: return `SEC_GEAR_LEN_1_RESET;
+      'h04C: return `SEC_GEAR_LEN_2_RESET;
       'h043: return `SEC_CANCEL_CHECK_RESET;
       'h044: return `SEC_MSE_EQ_RESET;
       'h045: return `SEC_MSE_DIV_RESET;
@@ -99,7 +116,7 @@
       'h058: return {16'h0140, 16'h0000};
       default: begin
         if (index inside {['h010 : 'h013]}) return {16'h0400, 16'h0000};
-        if (index inside {['h060 : 'h06E]}) return ref_step_reset(index - 'h060);
+        if (index inside {['h060 : 'h07D]}) return ref_step_reset(index - 'h060);
         return 32'h0;
       end
     endcase

@@ -149,7 +149,7 @@ module tb_csr #(
   logic [15:0] cfg_clip_holdoff;
   logic [19:0] cfg_cancel_len;
   logic [19:0] cfg_equalize_len;
-  logic [19:0] cfg_gear_len;
+  logic [59:0] cfg_gear_len;
   logic [4:0] cfg_cancel_check;
   logic [23:0] cfg_mse_eq;
   logic [23:0] cfg_mse_div;

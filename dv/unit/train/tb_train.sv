@@ -23,7 +23,7 @@ module tb_train;
   reg                          cfg_auto_retrain = 1'b1;
   reg  [                 19:0] cfg_cancel_len = '0;
   reg  [                 19:0] cfg_equalize_len = '0;
-  reg  [                 19:0] cfg_gear_len = '0;
+  reg  [                 59:0] cfg_gear_len = '0;
   reg  [                  4:0] cfg_cancel_check = '0;
   reg  [                 23:0] cfg_mse_eq = '0;
   reg  [                 23:0] cfg_mse_div = '0;
@@ -95,7 +95,7 @@ module tb_train;
   wire    [   PAIRS*POWER_W-1:0] res_power = dut.res_power;
 
   // Expected values of the current cycle
-  reg     [                11:0] expect_flags;
+  reg     [                12:0] expect_flags;
   reg     [PAIRS*`SEC_MSE_W-1:0] expect_mse;
   reg     [PAIRS*`SEC_SNR_W-1:0] expect_snr;
   reg     [   PAIRS*POWER_W-1:0] expect_raw;
@@ -106,7 +106,8 @@ module tb_train;
   integer                        fd;
   integer                        got;
   string                         tag;
-  reg [31:0] k_cancel, k_equalize, k_gear, k_check, k_eq, k_div, k_count, k_leak, k_flags;
+  reg [31:0] k_cancel, k_equalize, k_gear0, k_gear1, k_gear2, k_check, k_eq, k_div, k_count;
+  reg [31:0] k_leak, k_flags;
   reg [31:0] c_ctl;
   reg [255:0] word_mse, word_snr, word_raw, word_res;
 
@@ -121,7 +122,7 @@ module tb_train;
   endtask
 
   task automatic compare;
-    reg [11:0] got;
+    reg [12:0] got;
     got = {
       1'b1,
       train_done,
@@ -133,7 +134,7 @@ module tb_train;
       train_gear,
       train_state
     };
-    if (!expect_flags[11]) return;
+    if (!expect_flags[12]) return;
     compared = compared + 1;
     events   = events + (train_done | diverge | train_fail | retrain_req | init_start);
     if (got !== expect_flags)
@@ -148,13 +149,13 @@ module tb_train;
            diverge,
            train_done,
            expect_flags[2:0],
-           expect_flags[4:3],
-           expect_flags[5],
+           expect_flags[5:3],
            expect_flags[6],
            expect_flags[7],
            expect_flags[8],
            expect_flags[9],
-           expect_flags[10]
+           expect_flags[10],
+           expect_flags[11]
            ));
     if (mse !== expect_mse) fail($sformatf("mse %h, expected %h", mse, expect_mse));
     if (snr !== expect_snr) fail($sformatf("snr %h, expected %h", snr, expect_snr));
@@ -186,10 +187,12 @@ module tb_train;
       while (got == 1 && tag == "K") begin
         got = $fscanf(
             fd,
-            "%h %h %h %h %h %h %h %h %h",
+            "%h %h %h %h %h %h %h %h %h %h %h",
             k_cancel,
             k_equalize,
-            k_gear,
+            k_gear0,
+            k_gear1,
+            k_gear2,
             k_check,
             k_eq,
             k_div,
@@ -197,10 +200,10 @@ module tb_train;
             k_leak,
             k_flags
         );
-        if (got != 9) $fatal(1, "bad configuration before cycle %0d", cycle);
+        if (got != 11) $fatal(1, "bad configuration before cycle %0d", cycle);
         cfg_cancel_len   = k_cancel[19:0];
         cfg_equalize_len = k_equalize[19:0];
-        cfg_gear_len     = k_gear[19:0];
+        cfg_gear_len     = {k_gear2[19:0], k_gear1[19:0], k_gear0[19:0]};
         cfg_cancel_check = k_check[4:0];
         cfg_mse_eq       = k_eq[23:0];
         cfg_mse_div      = k_div[23:0];

@@ -55,6 +55,10 @@ class Bench:
 
     # Stimulus
     def set(self, **changes):
+        # gear_len sets the GEAR_LEN of all three rows
+        if "gear_len" in changes:
+            length = changes.pop("gear_len")
+            changes.update(gear_len_0=length, gear_len_1=length, gear_len_2=length)
         for name in changes:
             assert name in CFG_FIELDS, name
         self.cfg = replace(self.cfg, **changes)
@@ -142,8 +146,9 @@ class Bench:
         if cfg_words != self.written_cfg:
             flags = (self.cfg.rate | self.cfg.master << 1 | self.cfg.auto_start << 2 |
                      self.cfg.auto_retrain << 3)
-            self.lines.append("K %x %x %x %x %x %x %x %x %x" % (
-                self.cfg.cancel_len, self.cfg.equalize_len, self.cfg.gear_len,
+            self.lines.append("K %x %x %x %x %x %x %x %x %x %x %x" % (
+                self.cfg.cancel_len, self.cfg.equalize_len, self.cfg.gear_len_0,
+                self.cfg.gear_len_1, self.cfg.gear_len_2,
                 self.cfg.cancel_check, self.cfg.mse_eq, self.cfg.mse_div, self.cfg.div_count,
                 self.cfg.mse_leak, flags))
             self.written_cfg = cfg_words
@@ -154,9 +159,9 @@ class Bench:
         # The first cycle shows registers from before the first reset
         shown = self.ref.shown
         compare = int(self.cycle > 0)
-        expect = (shown.state | shown.gear << 3 | shown.init_busy << 5 | shown.init_start << 6 |
-                  shown.retrain_req << 7 | shown.train_fail << 8 | shown.diverge << 9 |
-                  shown.train_done << 10 | compare << 11)
+        expect = (shown.state | shown.gear << 3 | shown.init_busy << 6 | shown.init_start << 7 |
+                  shown.retrain_req << 8 | shown.train_fail << 9 | shown.diverge << 10 |
+                  shown.train_done << 11 | compare << 12)
         words = []
         for name, values, width in (("mse", shown.mse, 24), ("snr", shown.snr, 16),
                                     ("raw", shown.raw, POWER_W), ("res", shown.res, POWER_W)):
@@ -187,8 +192,12 @@ class Bench:
         if inp.slc_valid and shown.state in (IDLE, EQUALIZE, TRACK) and cfg.mse_leak in (0, 15):
             self.cover[f"leak_{cfg.mse_leak}"] += 1
         if inp.sample_valid and shown.state != IDLE:
-            if cfg.gear_len == 0:
-                self.cover["gear_len_0"] += 1
+            row = {CANCEL: cfg.gear_len_0, EQUALIZE: cfg.gear_len_1, TRACK: cfg.gear_len_2}
+            if shown.state in row:
+                if self.ref.phase_gear_len == 0:
+                    self.cover["gear_len_0"] += 1
+                elif row[shown.state] != self.ref.phase_gear_len:
+                    self.cover["gear_len_held"] += 1
             if shown.state in (CANCEL, QUIET) and cfg.cancel_len == 0:
                 self.cover["cancel_len_0"] += 1
             if shown.state == EQUALIZE and cfg.equalize_len == 0:
@@ -239,7 +248,7 @@ def diverging(bench, state):
 
 # Scenarios
 def base(bench):
-    bench.set(cancel_len=300, equalize_len=400, gear_len=90, cancel_check=8, mse_eq=0x400,
+    bench.set(cancel_len=300, equalize_len=400, gear_len=40, cancel_check=8, mse_eq=0x400,
               mse_div=0x4000, div_count=40, mse_leak=4)
     bench.policy = converging
     bench.reset()
@@ -513,8 +522,16 @@ def case_corner(bench):
     bench.run(100)
     bench.set(gear_len=2, mse_leak=15)
     bench.run(300)
+
+    # A GEAR_LEN of its own per row, up to the last gear in TRACK
+    bench.set(gear_len_0=3, gear_len_1=7, gear_len_2=1, cancel_len=400, equalize_len=400)
+    bench.start()
+    bench.run(2)
+    bench.run_to_state(TRACK)
+    bench.run(300)
     bench.need("snr_at_mse_0", "snr_at_mse_1", "mse_saturated", "leak_0", "leak_15",
-               "gear_len_0", "cancel_len_0", "equalize_len_0", "gear:3", "gear:2", "gear:1",
+               "gear_len_0", "gear_len_held", "cancel_len_0", "equalize_len_0", "gear:7",
+               "gear:6", "gear:5", "gear:4", "gear:3", "gear:2", "gear:1",
                "CANCEL:fail", "CANCEL>IDLE", "QUIET>CANCEL", "CANCEL>EQUALIZE", "EQUALIZE>TRACK")
 
 
@@ -561,7 +578,9 @@ def case_unit(bench, cycles=150000):
                 "auto_start": rng.randint(0, 1), "auto_retrain": rng.random() < 0.8,
                 "cancel_len": rng.choice([0, 1, 2, rng.randint(3, 700)]),
                 "equalize_len": rng.choice([0, 1, rng.randint(2, 900)]),
-                "gear_len": rng.choice([0, 1, rng.randint(2, 300), 0xFFFFF]),
+                "gear_len_0": rng.choice([0, 1, rng.randint(2, 300), 0xFFFFF]),
+                "gear_len_1": rng.choice([0, 1, rng.randint(2, 300), 0xFFFFF]),
+                "gear_len_2": rng.choice([0, 1, rng.randint(2, 60), 0xFFFFF]),
                 "cancel_check": rng.randint(0, 31), "mse_eq": rng.randint(0, 0x800),
                 "mse_div": rng.randint(0, 0x8000), "div_count": rng.randint(0, 120),
                 "mse_leak": rng.randint(0, 15),

@@ -23,6 +23,7 @@ STATE_NAMES = {IDLE: "IDLE", INIT: "INIT", CANCEL: "CANCEL", QUIET: "QUIET",
 
 MSE_MAX = (1 << sec("MSE_W")) - 1
 SNR_MAX = (1 << sec("SNR_W")) - 1
+GEARS = sec("GEARS")
 MSE_LAND = sec("MSE_LAND") - sec("LAT_CYCLES")
 CANCEL_LAND = sec("CANCEL_MON_LAND") - sec("ING_LAT") - 1
 TRIM_W = sec("TRIM_W")
@@ -56,7 +57,9 @@ class Config:
     auto_retrain: int = 1
     cancel_len: int = 0x18000
     equalize_len: int = 0x20000
-    gear_len: int = 0x8000
+    gear_len_0: int = 0x8000
+    gear_len_1: int = 0x8000
+    gear_len_2: int = 0x8000
     cancel_check: int = 0x0F
     mse_eq: int = 0x400
     mse_div: int = 0x4000
@@ -111,6 +114,8 @@ class TrainRef:
 
     def _reset_state(self):
         self.beats = 0
+        self.phase_first = True
+        self.phase_gear_len = 0
         self.first_after_reset = True
         self.deferred = False
         self.owe_fail = False
@@ -258,18 +263,33 @@ class TrainRef:
         nxt.init_busy = int(next_state == INIT)
         nxt.init_start = int(entry and next_state == INIT)
 
-        # Phase beats and gear
+        # Phase beats and gear. L is the row's GEAR_LEN in the first cycle of
+        # the phase, and gear g covers the beats L * (2^g - 1) up to L * (2^(g+1) - 1).
+        if self.phase_first:
+            row = {CANCEL: cfg.gear_len_0, EQUALIZE: cfg.gear_len_1, TRACK: cfg.gear_len_2}
+            self.phase_gear_len = row.get(state, 0)
+            self.phase_first = False
         if entry:
             self.beats = 0
+            self.phase_first = True
             nxt.gear = 0
         elif beat:
             self.beats += 1
-            nxt.gear = 0 if cfg.gear_len == 0 else min(3, self.beats // cfg.gear_len)
+            nxt.gear = self._gear_of(self.beats)
         else:
             nxt.gear = shown.gear
 
         self._land(cfg, next_state)
         self._advance(nxt, inp)
+
+    def _gear_of(self, b):
+        length = self.phase_gear_len
+        gear = 0
+        if length == 0:
+            return 0
+        while gear < GEARS - 1 and b >= length * ((1 << (gear + 1)) - 1):
+            gear += 1
+        return gear
 
     def _advance(self, nxt, inp):
         nxt.mse = self._mse()
