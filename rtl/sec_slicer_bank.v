@@ -7,6 +7,8 @@
 // a transposed chain, so the chain head carries the tail for decision n once
 // decision n-5 has been absorbed. Every tap of an update shares one dither
 // word, and its carry enters the coefficient add with the sign's carry-in.
+// As in sec_adapt_group, each tap adds only its level bits to the dither and
+// takes the carry past them from terms the taps share.
 
 `include "sec_defs.vh"
 
@@ -61,7 +63,7 @@ module sec_slicer_bank #(
   localparam FINE_W = `SEC_STEP_FINEST - UPDATE_POINT;
   localparam [31:0] POINT_WORD = UPDATE_POINT;
   localparam [4:0] POINT = POINT_WORD[4:0];
-  localparam EXT_W = (FINE_W > LEVEL_W) ? FINE_W : LEVEL_W;
+  localparam LOW_W = (FINE_W < LEVEL_W) ? FINE_W : LEVEL_W;
 
   function automatic [TABLE_W-1:0] odd_multiples;
     input [COEF_W-1:0] multiplicand;
@@ -110,9 +112,31 @@ module sec_slicer_bank #(
       .word   (dither)
   );
 
+  // Carry past bit LOW_W - 1 for a positive and a negative level
+  reg     [31:0] high_all;
+  reg     [31:0] high_any;
+  integer        b;
+  integer        top;
+
+  always @* begin
+    high_all = 32'd0;
+    high_any = 32'd0;
+    for (top = LOW_W + 1; top <= FINE_W; top = top + 1) begin
+      high_all[top] = 1'b1;
+      for (b = LOW_W; b < top; b = b + 1) begin
+        high_all[top] = high_all[top] & dither[b];
+        high_any[top] = high_any[top] | dither[b];
+      end
+    end
+  end
+
+  wire beyond = {27'd0, fine_shift} > LOW_W;
+  wire beyond_all = high_all[fine_shift];
+  wire beyond_any = high_any[fine_shift];
+
   integer k;
-  reg [EXT_W-1:0] extended;
-  reg [FINE_W:0] low_sum;
+  reg [LOW_W-1:0] low;
+  reg [LOW_W:0] low_sum;
   reg [31:0] carries;
   reg carry;
   reg signed [STEP_W-1:0] step;
@@ -129,19 +153,22 @@ module sec_slicer_bank #(
     live_next = live_reg;
     saturated = 1'b0;
     for (k = 0; k < DFE_TAPS; k = k + 1) begin
-      extended = {
-        {(EXT_W - LEVEL_W) {upd_levels[k*LEVEL_W+LEVEL_W-1]}}, upd_levels[k*LEVEL_W+:LEVEL_W]
-      };
-      low_sum = {1'b0, extended[FINE_W-1:0]} + {1'b0, dither};
+      low = upd_levels[k*LEVEL_W+:LOW_W];
+      low_sum = {1'b0, low} + {1'b0, dither[LOW_W-1:0]};
       carries = {
-        {(31 - FINE_W) {1'b0}},
-        low_sum[FINE_W],
-        low_sum[FINE_W-1:1] ^ extended[FINE_W-1:1] ^ dither[FINE_W-1:1],
+        {(31 - LOW_W) {1'b0}},
+        low_sum[LOW_W],
+        low_sum[LOW_W-1:1] ^ low[LOW_W-1:1] ^ dither[LOW_W-1:1],
         1'b0
       };
-      carry = dithered && carries[fine_shift];
-      step = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
-      step = step >>> upd_shift;
+      if (beyond) begin
+        if (upd_levels[k*LEVEL_W+LEVEL_W-1]) carry = dithered && (low_sum[LOW_W] || beyond_any);
+        else carry = dithered && low_sum[LOW_W] && beyond_all;
+      end else begin
+        carry = dithered && carries[fine_shift];
+      end
+      step   = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
+      step   = step >>> upd_shift;
       addend = {{(SUM_W - STEP_W) {step[STEP_W-1]}}, step};
       if (upd_negative) addend = ~addend;
       sum = $signed({{(SUM_W - LIVE_W) {live_reg[k*LIVE_W+LIVE_W-1]}}, live_reg[k*LIVE_W+:LIVE_W]})
