@@ -286,7 +286,8 @@ task automatic controls_cycle();
   if (chance(250)) nxt_master = !nxt_master;
   if (chance(500)) nxt_hold_en = !nxt_hold_en;
   if (chance(300)) nxt_holdoff = 16'(chance(100000) ? pick(49, 300) : pick(0, 48));
-  if (chance(700)) begin
+  // Twice the old rate of writes, as the table has twice the words
+  if (chance(1400)) begin
     int word = pick(0, `SEC_STEP_REGS - 1);
     for (int gear = 0; gear < 4; gear++) nxt_step[32*word+8*gear+:5] = 5'(random_shift());
   end
@@ -298,6 +299,15 @@ task automatic controls_cycle();
     for (int step_class = 0; step_class < 5; step_class++)
     for (int gear = 0; gear < `SEC_GEARS; gear++)
     nxt_step[32*(2*(3*step_class+row)+gear/4)+8*(gear%4)+:5] = 5'(pick(0, 2));
+  end
+
+  // Now and then every class of the current row gets a step past the point
+  // of every class, so that each of them makes dithered updates.
+  if (chance(250)) begin
+    int row = (nxt_state == `SEC_ST_CANCEL) ? 0 : (nxt_state == `SEC_ST_EQUALIZE) ? 1 : 2;
+    for (int step_class = 0; step_class < 5; step_class++)
+    for (int gear = 0; gear < `SEC_GEARS; gear++)
+    nxt_step[32*(2*(3*step_class+row)+gear/4)+8*(gear%4)+:5] = 5'(pick(21, 30));
   end
 endtask
 
