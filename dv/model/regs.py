@@ -117,7 +117,7 @@ def _fields(build):
         ("CLIP_CFG", sec("REG_CLIP_CFG"), "HOLDOFF", 31, 16, "RW", 0x100),
         ("CANCEL_LEN", sec("REG_CANCEL_LEN"), "LEN", 19, 0, "RW", CANCEL_LEN_RESET),
         ("EQUALIZE_LEN", sec("REG_EQUALIZE_LEN"), "LEN", 19, 0, "RW", EQUALIZE_LEN_RESET),
-        ("GEAR_LEN", sec("REG_GEAR_LEN"), "LEN", 19, 0, "RW", GEAR_LEN_RESET),
+        ("GEAR_LEN", sec("REG_GEAR_LEN_0"), "LEN", 19, 0, "RW", GEAR_LEN_RESET),
         ("CANCEL_CHECK", sec("REG_CANCEL_CHECK"), "SHIFT", 4, 0, "RW", CANCEL_CHECK_RESET),
         ("MSE_EQ_THRESH", sec("REG_MSE_EQ"), "THRESH", 23, 0, "RW", MSE_EQ_THRESH_RESET),
         ("MSE_DIV_THRESH", sec("REG_MSE_DIV"), "THRESH", 23, 0, "RW", MSE_DIV_THRESH_RESET),

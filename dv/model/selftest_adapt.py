@@ -114,7 +114,7 @@ def master_case(out):
     # partner's PAM2 reaches the slicer at full size
     items = [(CTRL, ctrl_word(MASTER=1)), (REG_FFE_INIT, 1 << sec("FFE_COEF_FRAC")),
              (sec("REG_CANCEL_LEN"), 400), (sec("REG_EQUALIZE_LEN"), 200),
-             (sec("REG_GEAR_LEN"), 150), (step_address("echo", 0), step_word([7, 8, 9, 10]))]
+             (sec("REG_GEAR_LEN_0"), 150), (step_address("echo", 0), step_word([7, 8, 9, 10]))]
     items += [(step_address(name, row), step_word(31)) for name in ("echo", "next", "fext", "ffe", "dfe")
               for row in (1, 2)]
     items += [(sec("REG_MSE_EQ"), 0x400000), (sec("REG_MSE_DIV"), 0x400000), (sec("REG_DIV_COUNT"), 0x100),
@@ -196,7 +196,7 @@ def slave_case(out):
     # The rate write acts in cycle 6 while INIT runs, which restarts INIT from 7
     # with retrain_req. AUTO_RETRAIN is cleared only after that.
     items = [(CTRL, ctrl_word(RATE=1, FREEZE=1)), (sec("REG_CANCEL_LEN"), 50),
-             (sec("REG_GEAR_LEN"), 0), (sec("REG_IRQ_ENABLE"), 1 << sec("IRQ_TRAIN_FAIL")),
+             (sec("REG_GEAR_LEN_0"), 0), (sec("REG_IRQ_ENABLE"), 1 << sec("IRQ_TRAIN_FAIL")),
              (CTRL, ctrl_word(RATE=1, AUTO_RETRAIN=0, FREEZE=1))]
     add_writes(trace, 3, items)
     first = 40
@@ -328,7 +328,7 @@ def restart_case(out):
     trace = new_trace(build)
     fail_bit = 1 << sec("IRQ_TRAIN_FAIL")
     frozen = ctrl_word(MASTER=1, FREEZE=1)
-    cycle = add_writes(trace, 3, [(CTRL, frozen), (sec("REG_CANCEL_LEN"), 30), (sec("REG_GEAR_LEN"), 12),
+    cycle = add_writes(trace, 3, [(CTRL, frozen), (sec("REG_CANCEL_LEN"), 30), (sec("REG_GEAR_LEN_0"), 12),
                                   (sec("REG_CANCEL_CHECK"), 24), (sec("REG_IRQ_ENABLE"), fail_bit)])
     load_shadow(trace, build, cycle, random_coefficients(build, np.random.default_rng(31), scale=0.05))
     count = 1660
@@ -794,7 +794,7 @@ def random_adapting_trace(build, rng, rate, master):
 
     items = [(CTRL, ctrl_word(RATE=rate == 200, MASTER=master, FILTERED=filtered)),
              (sec("REG_CANCEL_LEN"), int(rng.integers(400, 450))),
-             (sec("REG_EQUALIZE_LEN"), int(rng.integers(150, 250))), (sec("REG_GEAR_LEN"), int(rng.integers(100, 150))),
+             (sec("REG_EQUALIZE_LEN"), int(rng.integers(150, 250))), (sec("REG_GEAR_LEN_0"), int(rng.integers(100, 150))),
              (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF),
              (sec("REG_MSE_CFG"), int(rng.integers(6, 9))),
              (sec("REG_CLIP_CFG"), 200 | int(rng.integers(1, 12)) << 16),
@@ -1059,7 +1059,7 @@ def startup_trace(model, build, lengths, track, master, seed=5):
 
     trace = new_trace(build)
     add_writes(trace, 3, [(CTRL, ctrl_word(MASTER=master)), (sec("REG_CANCEL_LEN"), cancel),
-                          (sec("REG_EQUALIZE_LEN"), equalize), (sec("REG_GEAR_LEN"), gear),
+                          (sec("REG_EQUALIZE_LEN"), equalize), (sec("REG_GEAR_LEN_0"), gear),
                           (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF),
                           (sec("REG_MSE_DIV"), 0xFFFFFF)])
     add_beats(trace, 40 + np.arange(count), x, txsym)

@@ -44,7 +44,7 @@ def reset_lengths():
 
     regs = RegisterFile(Build())
     regs.reset()
-    return tuple(regs.words[sec(name)] for name in ("REG_CANCEL_LEN", "REG_EQUALIZE_LEN", "REG_GEAR_LEN"))
+    return tuple(regs.words[sec(name)] for name in ("REG_CANCEL_LEN", "REG_EQUALIZE_LEN", "REG_GEAR_LEN_0"))
 
 
 def reset_steps():
@@ -207,7 +207,7 @@ def model_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, lengt
     items = [(sec("REG_CTRL"), ctrl_word(MASTER=master, RATE=rate == 200))]
     if written:
         items += [(sec("REG_CANCEL_LEN"), lengths[0]), (sec("REG_EQUALIZE_LEN"), lengths[1]),
-                  (sec("REG_GEAR_LEN"), lengths[2])]
+                  (sec("REG_GEAR_LEN_0"), lengths[2])]
     if steps:
         items += [(sec("REG_STEP0") + index, word) for index, word in enumerate(steps)]
     items += [(sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF)]

@@ -187,7 +187,7 @@ class Sequencer:
         if beat:
             number = self.phase_beats
             self.phase_beats += 1
-            gear_length = controls.length("REG_GEAR_LEN")
+            gear_length = controls.length("REG_GEAR_LEN_0")
             next_gear = min(MAX_GEAR, (number + 1) // gear_length) if gear_length else 0
             length = self._length(controls)
             phase_end = not waiting and length is not None and number + 1 >= length
