@@ -900,9 +900,10 @@ is the precoded value v and the FEXT regressor the unfolded decision u.
 Steps
 ~~~~~
 
-The step of a class c is set by its shift s, the field ``STEP_c_h.GEARg``
-with h the row of the state (CANCEL 0, EQUALIZE 1, TRACK 2) and g the gear,
-both as they stand in the cycle the shift is taken. IDLE, INIT and QUIET
+The step of a class c is set by its shift s, the field ``GEARg`` of
+``STEP_c_h_0`` for gears 0 to 3 and of ``STEP_c_h_1`` for gears 4 to 7, with h
+the row of the state (CANCEL 0, EQUALIZE 1, TRACK 2) and g the gear, both as
+they stand in the cycle the shift is taken. IDLE, INIT and QUIET
 have no row and their shift is 31. A shift of 31 stops the class: it makes
 no update at all. Otherwise the step is a change of ``2^-s`` times the
 regressor's value, rounded to the live coefficient's LSB with a dither so
