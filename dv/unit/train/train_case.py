@@ -523,6 +523,17 @@ def case_corner(bench):
     bench.set(gear_len=2, mse_leak=15)
     bench.run(300)
 
+    # A GEAR_LEN written in mid-phase waits for the next phase with that row
+    bench.set(gear_len=20, cancel_len=400, equalize_len=400, master=1)
+    bench.start()
+    bench.run(2)
+    bench.run_to_state(CANCEL)
+    bench.run(30)
+    bench.set(gear_len_0=3)
+    bench.run(100)
+    bench.set(gear_len_0=0)
+    bench.run(100)
+
     # A GEAR_LEN of its own per row, up to the last gear in TRACK
     bench.set(gear_len_0=3, gear_len_1=7, gear_len_2=1, cancel_len=400, equalize_len=400)
     bench.start()
