@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import dither
 from .coef import FILTER_BY_NAME, decode
 from .fixed import sign_extend, unpack, wrap
 from .params import AGGRESSORS, PAIRS, PATHS, sec
@@ -215,6 +216,7 @@ class SegmentEngine:
 
         # adapter and control state
         self.landings = {}
+        self.rho = dither.seeds()
         self.ffe_quant = {}
         self.clip_count = 0
         self.swap = None
@@ -304,6 +306,19 @@ class SegmentEngine:
         if cut >= old[0].shape[0]:
             return old
         return np.concatenate([old[0][:cut], new[0][cut:]]), old[1] and new[1]
+
+    def _dither(self, name, count, shift, mask=None):
+        """Dither words of one class's updaters as they stand, advanced after this use.
+
+        A word is used only when the shift drops bits; mask picks the updaters
+        that make their update."""
+        first = dither.BASE[name]
+        words = self.rho[first:first + count].copy()
+        if shift > self.step_p[name]:
+            used = slice(first, first + count)
+            advanced = dither.advance(words)
+            self.rho[used] = advanced if mask is None else np.where(mask, advanced, words)
+        return words
 
     def _land(self, cycle, priority, action):
         self.landings.setdefault(cycle, []).append((priority, action))
@@ -745,7 +760,8 @@ class SegmentEngine:
                               self.residual[pad + j].tolist())
         shift = self.shift("ffe")
         if shift != STEP_STOP:
-            self.ffe_step[pad + j] = (self.residual[pad + j] << STEP_P["ffe"]) >> shift
+            rho = self._dither("ffe", PAIRS, shift)
+            self.ffe_step[pad + j] = dither.step(self.residual[pad + j], shift, STEP_P["ffe"], rho)
             self.ffe_step_ok[pad + j] = self.residual_ok[pad + j]
 
     def _ffe(self, i, cycle):
@@ -895,16 +911,19 @@ class SegmentEngine:
             taps = self.taps["dfe"]
             regressors = self.hat[pad + m - taps:pad + m][::-1]
             ok = error_ok and bool(self.hat_ok[pad + m - taps:pad + m].all())
-            self._update(cycle + 1, "dfe", slice(None), direction * ((regressors << STEP_P["dfe"]) >> shift), ok)
+            rho = self._dither("dfe", PAIRS, shift)
+            self._update(cycle + 1, "dfe", slice(None), direction * dither.step(regressors, shift, STEP_P["dfe"], rho),
+                         ok)
 
         shift = self.shift("fext")
         if shift != STEP_STOP:
             group = m % GROUPS
             lags = np.arange(group, self.taps["fext"], GROUPS) + 2
+            rho = self._dither("fext", PATHS, shift)
             if len(lags):
                 regressors = self.hat[pad + m - lags][:, PATH_AGGRESSOR]
                 ok = error_ok and bool(self.hat_ok[pad + m - lags].all())
-                delta = direction[PATH_VICTIM] * ((regressors << STEP_P["fext"]) >> shift)
+                delta = direction[PATH_VICTIM] * dither.step(regressors, shift, STEP_P["fext"], rho)
                 self._update(cycle + GROUP_LAND, "fext", slice(group, None, GROUPS), delta, ok)
 
     def _take_ffe_quant(self, b, cycle):
@@ -952,23 +971,27 @@ class SegmentEngine:
         shift = self.shift("echo")
         if shift != STEP_STOP:
             taps = np.arange(group, self.taps["echo"], GROUPS)
+            # updates of a pair under capture are dropped and leave its word alone
+            updating = np.ones(PAIRS, dtype=bool)
+            for capture in self.captures:
+                if capture.act < cycle <= capture.last_decide:
+                    updating[capture.pair] = False
+            rho = self._dither("echo", PAIRS, shift, updating)
             if len(taps):
                 rows = source[None, :] - taps[:, None]
                 regressors = self.symbols[rows, np.arange(PAIRS)]
-                delta = direction * ((regressors << self.step_p["echo"]) >> shift)
-                for capture in self.captures:
-                    if capture.act < cycle <= capture.last_decide:
-                        delta[:, capture.pair] = 0
+                delta = direction * dither.step(regressors, shift, self.step_p["echo"], rho) * updating
                 self._update(cycle + GROUP_LAND, "echo", slice(group, None, GROUPS), delta,
                              ok and bool(self.symbol_ok[rows].all()))
 
         shift = self.shift("next")
         if shift != STEP_STOP:
             taps = np.arange(group, self.taps["next"], GROUPS)
+            rho = self._dither("next", PATHS, shift)
             if len(taps):
                 rows = source[PATH_VICTIM][None, :] - taps[:, None]
                 regressors = self.symbols[rows, PATH_AGGRESSOR]
-                delta = direction[PATH_VICTIM] * ((regressors << self.step_p["next"]) >> shift)
+                delta = direction[PATH_VICTIM] * dither.step(regressors, shift, self.step_p["next"], rho)
                 self._update(cycle + GROUP_LAND, "next", slice(group, None, GROUPS), delta,
                              ok and bool(self.symbol_ok[rows].all()))
 

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 from .coef import Bank
 from .params import PAIRS, Build, sec
-from .sequencer import mse_code, snr_code
+from .sequencer import GEAR_LEN_ADDRESSES, mse_code, snr_code, step_address
 
 OKAY = sec("RESP_OKAY")
 SLVERR = sec("RESP_SLVERR")
@@ -17,7 +17,7 @@ REG_FILT_CFG = sec("REG_FILT_CFG")
 # reset values the model takes
 CANCEL_LEN_RESET = 0x20000
 EQUALIZE_LEN_RESET = 0x14000
-GEAR_LEN_RESET = 0x04000
+GEAR_LEN_RESET = (0x04000, 0x04000, 0x04000)
 CANCEL_CHECK_RESET = 0x07
 MSE_EQ_THRESH_RESET = 0x005000
 MSE_DIV_THRESH_RESET = 0x010000
@@ -26,26 +26,33 @@ FFE_HOLD_RESET = 0
 FFE_INIT_RESET = 0x01400
 FILT_SHIFT_RESET = 7
 
-# step table after reset: shifts of gears 0 to 3 in CANCEL, EQUALIZE and TRACK
+# step table after reset: shifts of gears 0 to 7 in CANCEL, EQUALIZE and TRACK
 STEP_CLASSES = ("echo", "next", "fext", "ffe", "dfe")
 STEP_PHASES = ("CANCEL", "EQUALIZE", "TRACK")
+GEARS = 8
 STEP_TABLE_RESET = {
-    "echo": ((11, 14, 16, 19), (31, 21, 21, 21), (21, 21, 21, 21)),
-    "next": ((11, 14, 16, 19), (31, 21, 21, 21), (21, 21, 21, 21)),
-    "fext": ((31, 31, 31, 31), (31, 17, 18, 19), (20, 20, 20, 20)),
-    "ffe": ((31, 31, 31, 31), (20, 19, 21, 23), (23, 23, 24, 24)),
-    "dfe": ((31, 31, 31, 31), (13, 14, 16, 17), (17, 18, 18, 18)),
+    "echo": ((11, 14, 16, 19, 19, 19, 19, 19), (31, 21, 21, 21, 21, 21, 21, 21), (21,) * 8),
+    "next": ((11, 14, 16, 19, 19, 19, 19, 19), (31, 21, 21, 21, 21, 21, 21, 21), (21,) * 8),
+    "fext": ((31,) * 8, (31, 17, 18, 19, 19, 19, 19, 19), (20,) * 8),
+    "ffe": ((31,) * 8, (20, 19, 21, 23, 23, 23, 23, 23), (23, 23, 24, 24, 24, 24, 24, 24)),
+    "dfe": ((31,) * 8, (13, 14, 16, 17, 17, 17, 17, 17), (17, 18, 18, 18, 18, 18, 18, 18)),
 }
 
 
-def step_reset_words(table=None):
-    """STEP_c_h words in register order (3c + h)."""
+def step_words(table=None):
+    """{address: word} of the STEP_c_h_w registers for a step table."""
     table = table or STEP_TABLE_RESET
-    words = []
-    for name in STEP_CLASSES:
-        for gears in table[name]:
-            words.append(sum(shift << (8 * gear) for gear, shift in enumerate(gears)))
+    words = {}
+    for c, name in enumerate(STEP_CLASSES):
+        for row, gears in enumerate(table[name]):
+            for word in range(2):
+                words[step_address(c, row, word)] = sum(
+                    shift << (8 * (gear - 4 * word)) for gear, shift in enumerate(gears) if gear >> 2 == word)
     return words
+
+
+def step_reset_words():
+    return step_words()
 
 
 @dataclass(frozen=True)
@@ -117,7 +124,7 @@ def _fields(build):
         ("CLIP_CFG", sec("REG_CLIP_CFG"), "HOLDOFF", 31, 16, "RW", 0x100),
         ("CANCEL_LEN", sec("REG_CANCEL_LEN"), "LEN", 19, 0, "RW", CANCEL_LEN_RESET),
         ("EQUALIZE_LEN", sec("REG_EQUALIZE_LEN"), "LEN", 19, 0, "RW", EQUALIZE_LEN_RESET),
-        ("GEAR_LEN", sec("REG_GEAR_LEN"), "LEN", 19, 0, "RW", GEAR_LEN_RESET),
+        ("GEAR_LEN_0", GEAR_LEN_ADDRESSES[0], "LEN", 19, 0, "RW", GEAR_LEN_RESET[0]),
         ("CANCEL_CHECK", sec("REG_CANCEL_CHECK"), "SHIFT", 4, 0, "RW", CANCEL_CHECK_RESET),
         ("MSE_EQ_THRESH", sec("REG_MSE_EQ"), "THRESH", 23, 0, "RW", MSE_EQ_THRESH_RESET),
         ("MSE_DIV_THRESH", sec("REG_MSE_DIV"), "THRESH", 23, 0, "RW", MSE_DIV_THRESH_RESET),
@@ -127,6 +134,8 @@ def _fields(build):
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "ENABLE", 31, 31, "RW", 1),
         ("FFE_INIT", REG_FFE_INIT, "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_INIT_RESET),
         ("FILT_CFG", REG_FILT_CFG, "SHIFT", 3, 0, "RW", FILT_SHIFT_RESET),
+        ("GEAR_LEN_1", GEAR_LEN_ADDRESSES[1], "LEN", 19, 0, "RW", GEAR_LEN_RESET[1]),
+        ("GEAR_LEN_2", GEAR_LEN_ADDRESSES[2], "LEN", 19, 0, "RW", GEAR_LEN_RESET[2]),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "PAIRS", 3, 0, "RW", 0xF),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "KP_SHIFT", 12, 8, "RW", 0x08),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "KI_SHIFT", 20, 16, "RW", 0x10),
@@ -137,14 +146,14 @@ def _fields(build):
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "COUNT", 24, 16, "RW", build.echo_taps),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),
     ]
-    step_words = step_reset_words()
+    resets = step_words()
     for c, class_name in enumerate(STEP_CLASSES):
         for h, phase_name in enumerate(STEP_PHASES):
-            address = sec("REG_STEP0") + 3 * c + h
-            reset = step_words[3 * c + h]
-            for gear in range(4):
+            for gear in range(GEARS):
+                address = step_address(c, h, gear >> 2)
+                lsb = 8 * (gear & 3)
                 rows.append((f"STEP_{class_name.upper()}_{phase_name}", address, f"GEAR{gear}",
-                             8 * gear + 4, 8 * gear, "RW", reset >> (8 * gear) & 0x1F))
+                             lsb + 4, lsb, "RW", resets[address] >> lsb & 0x1F))
     return [Field(*row) for row in rows]
 
 

@@ -24,6 +24,20 @@ def sgn(value):
     return 1 if value >= 0 else -1
 
 
+def lfsr(word):
+    """The dither word after one use: 20 steps of x^20 + x^17 + 1."""
+    for _ in range(20):
+        word = ((word << 1) | (((word >> 19) ^ (word >> 16)) & 1)) & 0xFFFFF
+    return word
+
+
+def step(x, shift, p_bits, rho):
+    if shift <= p_bits:
+        return x << (p_bits - shift)
+    drop = shift - p_bits
+    return (x + rho % (1 << drop)) >> drop
+
+
 class History:
     """Snapshots of one filter's live bank (24-bit values) by landing cycle."""
 
@@ -152,6 +166,11 @@ class ScalarAdapt:
         self.decisions = {}
         self.levels = {}
 
+        # dither words by updater index: echo p, NEXT 4 + path, FEXT 16 + path, FFE 28 + p, DFE 32 + p
+        self.rho = [(40503 * (i + 1)) % (1 << 20) for i in range(36)]
+        self.ffe_rho = []
+        self.dithered = {}
+
     # inputs and controls
 
     def _shadow_word(self, address, before):
@@ -184,7 +203,18 @@ class ScalarAdapt:
         if row is None:
             return STOP
         index = ("echo", "next", "fext", "ffe", "dfe").index(name)
-        return self.bits(sec("REG_STEP0") + 3 * index + row, 8 * self.gear(cycle), 5, cycle)
+        gear = self.gear(cycle)
+        return self.bits(0x060 + 2 * (3 * index + row) + gear // 4, 8 * (gear % 4), 5, cycle)
+
+    def use(self, first, count, shift, p_bits, used=None):
+        """Dither words first to first + count - 1 for one update, advanced if the shift drops bits."""
+        words = self.rho[first:first + count]
+        if shift > p_bits:
+            self.dithered[first] = self.dithered.get(first, 0) + 1
+            for k in range(count):
+                if used is None or used[k]:
+                    self.rho[first + k] = lfsr(self.rho[first + k])
+        return words
 
     def cycle(self, index):
         return self.t0[index] if 0 <= index < self.count else NOT_YET
@@ -338,7 +368,20 @@ class ScalarAdapt:
         shift = self.shift("ffe", self.t0[i] + 5)
         if shift == STOP:
             return 0
-        return (self.residual(i)[p] << 18) >> shift
+        return step(self.residual(i)[p], shift, 18, self.ffe_words(i)[p])
+
+    def ffe_words(self, i):
+        """FFE dither words as they stand when residual i forms its steps."""
+        while len(self.ffe_rho) <= i:
+            k = len(self.ffe_rho)
+            words = [self.rho[28 + p] for p in range(PAIRS)]
+            self.ffe_rho.append(words)
+            shift = self.shift("ffe", self.t0[k] + 5)
+            if 18 < shift < STOP:
+                self.dithered[28] = self.dithered.get(28, 0) + 1
+                for p in range(PAIRS):
+                    self.rho[28 + p] = lfsr(self.rho[28 + p])
+        return self.ffe_rho[i]
 
     # run
 
@@ -506,21 +549,23 @@ class ScalarAdapt:
         shift = self.shift("dfe", decide)
         if shift != STOP and not self.thp:
             deltas = {}
+            rho = self.use(32, PAIRS, shift, 20)
             for k in range(1, self.taps["dfe"] + 1):
                 past = self.decision(m - k)[0]
                 for p in range(PAIRS):
-                    deltas[(k - 1, p)] = sgn(errors[p]) * ((past[p] << 20) >> shift)
+                    deltas[(k - 1, p)] = sgn(errors[p]) * step(past[p], shift, 20, rho[p])
             self._update(decide + 1, "dfe", deltas)
         shift = self.shift("fext", decide)
         if shift != STOP:
             deltas = {}
+            rho = self.use(16, 3 * PAIRS, shift, 20)
             for lag in range(2, self.taps["fext"] + 2):
                 if (lag - 2) % sec("UPDATE_GROUPS") != m % sec("UPDATE_GROUPS"):
                     continue
                 past = self.decision(m - lag)[0]
                 for p in range(PAIRS):
                     for s, q in enumerate(AGGRESSORS[p]):
-                        deltas[(lag - 2, 3 * p + s)] = sgn(errors[p]) * ((past[q] << 20) >> shift)
+                        deltas[(lag - 2, 3 * p + s)] = sgn(errors[p]) * step(past[q], shift, 20, rho[3 * p + s])
             self._update(decide + 3, "fext", deltas)
 
     def _cancel(self, decide, j):
@@ -551,6 +596,8 @@ class ScalarAdapt:
             if shift == STOP:
                 continue
             deltas = {}
+            p_bits = 12 if self.thp else 17
+            rho = self.use(0, PAIRS, shift, p_bits) if name == "echo" else self.use(4, 3 * PAIRS, shift, p_bits)
             for p in range(PAIRS):
                 depth = j - sec("ALIGN_OFFSET") - self.align[p]
                 sources = [p] if name == "echo" else AGGRESSORS[p]
@@ -558,7 +605,7 @@ class ScalarAdapt:
                     row = p if name == "echo" else 3 * p + s
                     for k in range(group, self.taps[name], sec("UPDATE_GROUPS")):
                         regressor = self.transmit(depth - k, q)
-                        deltas[(k, row)] = sgn(error[p]) * ((regressor << (12 if self.thp else 17)) >> shift)
+                        deltas[(k, row)] = sgn(error[p]) * step(regressor, shift, p_bits, rho[row])
             self._update(decide + 3, name, deltas)
 
     def _ffe_live_upper(self, tap, row, cycle):

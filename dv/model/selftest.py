@@ -135,6 +135,41 @@ def test_units(out):
         if run == 2:
             expect(all(flags.values()), "the large run must saturate every stage")
     test_precoder(out)
+    test_dither(out)
+
+
+def test_dither(out):
+    """The dither register has the full period of x^20 + x^17 + 1, and the dithered step is
+    unbiased for every P, at every shift past P, down to the smallest regressor."""
+    from . import dither
+
+    word, period = 1, 0
+    while True:
+        word = dither.lfsr_step(word)
+        period += 1
+        if word == 1 or period > 1 << 20:
+            break
+    expect(period == (1 << 20) - 1, f"the dither register repeats after {period} steps")
+
+    uses = 200_000
+    words = np.empty(uses, dtype=np.int64)
+    word = dither.seeds()[:1]
+    for n in range(uses):
+        words[n] = word[0]
+        word = dither.advance(word)
+    worst = 0.0
+    for p_bits in (12, 17, 18, 20):
+        for shift in range(p_bits + 1, 31):
+            for x in (1, -1, 3, -7, 2):
+                exact = x * 2.0 ** (p_bits - shift)
+                steps = dither.step(np.full(uses, x), shift, p_bits, words)
+                spread = np.sqrt(abs(exact) * (1 + abs(exact)) / uses)
+                off = abs(steps.mean() - exact) / spread
+                worst = max(worst, off)
+                expect(off < 5, f"P {p_bits}, shift {shift}, regressor {x}: mean step {steps.mean():.3g}, "
+                                f"exact {exact:.3g}")
+                expect(np.all(np.abs(steps - exact) < 1), f"P {p_bits}, shift {shift}: a step is 1 LSB off or more")
+    print(f"dither: period {period}, dithered steps within {worst:.1f} standard errors of exact", file=out)
 
 
 def scalar_precoder(levels, taps, quiet):
@@ -464,13 +499,14 @@ def test_regs(out):
     expect(len(rows) > 60, f"only {len(rows)} register rows found in the specification")
     compared = 0
     for address_text, name, bits, field_name, access, reset in rows:
-        match = re.fullmatch(r"0x([0-9A-Fa-f]+)(?: \+ (3c \+ h|p))?", address_text)
+        match = re.fullmatch(r"0x([0-9A-Fa-f]+)(?: \+ (2\(3c \+ h\)|p))?", address_text)
         expect(match, f"address '{address_text}' not understood")
         base = int(match.group(1), 16)
         addresses = [base] if not match.group(2) else (
-            [base + p for p in range(PAIRS)] if match.group(2) == "p" else [base + i for i in range(15)])
+            [base + p for p in range(PAIRS)] if match.group(2) == "p" else [base + 2 * i for i in range(15)])
         bit_groups = [b.strip() for b in bits.split(",")]
-        names = [field_name] if len(bit_groups) == 1 else [f"GEAR{i}" for i in range(len(bit_groups))]
+        first_gear = 4 * (base & 1)
+        names = [field_name] if len(bit_groups) == 1 else [f"GEAR{first_gear + i}" for i in range(len(bit_groups))]
         for address in addresses:
             for bit_text, each in zip(bit_groups, names):
                 msb, _, lsb = bit_text.partition(":")
@@ -499,7 +535,7 @@ def test_regs(out):
                        f"STEP_{name}_{phase}.GEAR{gear} resets to {regs.get(f'STEP_{name}_{phase}', f'GEAR{gear}')}, "
                        f"the step table says {value}")
                 steps += 1
-    expect(steps == 60, f"only {steps} step table entries found")
+    expect(steps == 120, f"only {steps} step table entries found")
     print(f"{steps} step table reset values agree with the specification", file=out)
 
     # read-back of reset values and behaviours

@@ -10,7 +10,7 @@ from .fixed import pack
 from .params import PAIRS, Build, sec
 from .regs import REG_FFE_INIT, REG_FILT_CFG
 from .sec_model import random_coefficients
-from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, QUIET, TRACK
+from .sequencer import CANCEL, CLASSES, EQUALIZE, GEAR_LEN_ADDRESSES, IDLE, INIT, QUIET, TRACK, step_address
 from .trace import Trace, format_trace, parse
 
 TINY = Build(echo_taps=8, next_taps=4, fext_taps=2, ffe_taps=4, ffe_pre=2, dfe_taps=6)
@@ -39,14 +39,20 @@ def ctrl_word(**bits):
     return word
 
 
-def step_word(shifts):
+def step_items(name, row, shifts):
+    """Writes of both STEP words of a class and row; a short list repeats its last shift."""
     if isinstance(shifts, int):
-        shifts = [shifts] * 4
-    return sum(s << (8 * g) for g, s in enumerate(shifts))
+        shifts = [shifts]
+    shifts = list(shifts) + [shifts[-1]] * (8 - len(shifts))
+    index = CLASSES.index(name)
+    return [(step_address(index, row, word), sum(s << (8 * g) for g, s in enumerate(shifts[4 * word:4 * word + 4])))
+            for word in range(2)]
 
 
-def step_address(name, row):
-    return sec("REG_STEP0") + 3 * ("echo", "next", "fext", "ffe", "dfe").index(name) + row
+def step_table(words):
+    """{(class, row): eight shifts} from register words."""
+    return {(name, row): [words[step_address(c, row, g >> 2)] >> (8 * (g & 3)) & 31 for g in range(8)]
+            for c, name in enumerate(CLASSES) for row in range(3)}
 
 
 def new_trace(build):
@@ -114,9 +120,9 @@ def master_case(out):
     # partner's PAM2 reaches the slicer at full size
     items = [(CTRL, ctrl_word(MASTER=1)), (REG_FFE_INIT, 1 << sec("FFE_COEF_FRAC")),
              (sec("REG_CANCEL_LEN"), 400), (sec("REG_EQUALIZE_LEN"), 200),
-             (sec("REG_GEAR_LEN"), 150), (step_address("echo", 0), step_word([7, 8, 9, 10]))]
-    items += [(step_address(name, row), step_word(31)) for name in ("echo", "next", "fext", "ffe", "dfe")
-              for row in (1, 2)]
+             (GEAR_LEN_ADDRESSES[0], 150), *step_items("echo", 0, [7, 8, 9, 10])]
+    items += [item for name in ("echo", "next", "fext", "ffe", "dfe")
+              for row in (1, 2) for item in step_items(name, row, 31)]
     items += [(sec("REG_MSE_EQ"), 0x400000), (sec("REG_MSE_DIV"), 0x400000), (sec("REG_DIV_COUNT"), 0x100),
               (sec("REG_MSE_CFG"), 6), (sec("REG_CANCEL_CHECK"), 2), (sec("REG_IRQ_ENABLE"), enable)]
     add_writes(trace, 3, items)
@@ -196,7 +202,7 @@ def slave_case(out):
     # The rate write acts in cycle 6 while INIT runs, which restarts INIT from 7
     # with retrain_req. AUTO_RETRAIN is cleared only after that.
     items = [(CTRL, ctrl_word(RATE=1, FREEZE=1)), (sec("REG_CANCEL_LEN"), 50),
-             (sec("REG_GEAR_LEN"), 0), (sec("REG_IRQ_ENABLE"), 1 << sec("IRQ_TRAIN_FAIL")),
+             (GEAR_LEN_ADDRESSES[0], 0), (sec("REG_IRQ_ENABLE"), 1 << sec("IRQ_TRAIN_FAIL")),
              (CTRL, ctrl_word(RATE=1, AUTO_RETRAIN=0, FREEZE=1))]
     add_writes(trace, 3, items)
     first = 40
@@ -328,7 +334,7 @@ def restart_case(out):
     trace = new_trace(build)
     fail_bit = 1 << sec("IRQ_TRAIN_FAIL")
     frozen = ctrl_word(MASTER=1, FREEZE=1)
-    cycle = add_writes(trace, 3, [(CTRL, frozen), (sec("REG_CANCEL_LEN"), 30), (sec("REG_GEAR_LEN"), 12),
+    cycle = add_writes(trace, 3, [(CTRL, frozen), (sec("REG_CANCEL_LEN"), 30), (GEAR_LEN_ADDRESSES[0], 12),
                                   (sec("REG_CANCEL_CHECK"), 24), (sec("REG_IRQ_ENABLE"), fail_bit)])
     load_shadow(trace, build, cycle, random_coefficients(build, np.random.default_rng(31), scale=0.05))
     count = 1660
@@ -361,7 +367,7 @@ def restart_case(out):
 
     # INIT 844 to 1051, CANCEL 1052 to 1081, swap taken in 1071 (pending to
     # 1118). HALT acts in 1093 while the restart waits. A second HALT in 1133
-    # starts IDLE anew, so the gear is 0 again from 1134.
+    # starts IDLE anew, and IDLE keeps gear 0 throughout.
     add_writes(trace, 840, [(CMD, START)])
     add_writes(trace, 1071, [(CMD, SWAP_RX)])
     add_writes(trace, 1090, [(CMD, HALT)])
@@ -389,10 +395,14 @@ def restart_case(out):
     trace.irq = [(0, 0), (280, 1), (303, 0), (556, 1), (583, 0), (832, 1), (838, 0), (1096, 1), (1103, 0),
                  (1384, 1), (1393, 0), (1623, 1)]
 
-    # gear 3 after beat 35 of CANCEL (cycle 521) although the restart waits
+    # gear 2 from beat 36 of CANCEL (cycle 522) although the restart waits
     gears = dict(run.engines[0].gears)
-    expect(gears.get(522) == 3, "the gear stopped while the restart waited")
-    expect(gears.get(1134) == 0, "HALT in IDLE did not start the gear anew")
+    expect(gears.get(522) == 2, "the gear stopped while the restart waited")
+    timeline = run.engines[0].gears
+
+    def gear_at(cycle):
+        return [g for c, g in timeline if c <= cycle][-1]
+    expect(all(gear_at(c) == 0 for c in range(1094, 1144)), "IDLE did not keep gear 0")
     return trace
 
 
@@ -454,8 +464,8 @@ def reduced_lead_case(out):
     build = TINY
     trace = new_trace(build)
     frozen = ctrl_word(MASTER=1, FREEZE=1)
-    add_writes(trace, 3, [(CTRL, frozen), (sec("REG_CANCEL_LEN"), 1000), (step_address("echo", 0), step_word(7)),
-                          (step_address("next", 0), step_word(31))])
+    add_writes(trace, 3, [(CTRL, frozen), (sec("REG_CANCEL_LEN"), 1000), *step_items("echo", 0, 7),
+                          *step_items("next", 0, 31)])
     add_writes(trace, 300, [(CTRL, ctrl_word(MASTER=1)), (CTRL, frozen)])
     count = 400
     txsym = np.random.default_rng(34).integers(0, 16, (count, PAIRS))
@@ -482,7 +492,7 @@ def drain_case(out):
     def trace_with(refreeze):
         trace = new_trace(build)
         add_writes(trace, 3, [(CTRL, ctrl_word(MASTER=1, FREEZE=1)), (sec("REG_CANCEL_LEN"), 1000),
-                              (step_address("echo", 0), step_word(7)), (step_address("next", 0), step_word(31))])
+                              *step_items("echo", 0, 7), *step_items("next", 0, 31)])
         add_writes(trace, 250, [(CTRL, ctrl_word(MASTER=1))])
         if refreeze:
             add_writes(trace, 267, [(CTRL, ctrl_word(MASTER=1, FREEZE=1))])
@@ -794,7 +804,7 @@ def random_adapting_trace(build, rng, rate, master):
 
     items = [(CTRL, ctrl_word(RATE=rate == 200, MASTER=master, FILTERED=filtered)),
              (sec("REG_CANCEL_LEN"), int(rng.integers(400, 450))),
-             (sec("REG_EQUALIZE_LEN"), int(rng.integers(150, 250))), (sec("REG_GEAR_LEN"), int(rng.integers(100, 150))),
+             (sec("REG_EQUALIZE_LEN"), int(rng.integers(150, 250))), (GEAR_LEN_ADDRESSES[0], int(rng.integers(100, 150))),
              (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF),
              (sec("REG_MSE_CFG"), int(rng.integers(6, 9))),
              (sec("REG_CLIP_CFG"), 200 | int(rng.integers(1, 12)) << 16),
@@ -802,14 +812,15 @@ def random_adapting_trace(build, rng, rate, master):
     # gentle canceller steps in CANCEL, so that its check passes often enough
     # canceller steps coarse enough for CANCEL to pass, the rest fine enough not to diverge
     cancel = [int(rng.integers(7 + g, 9 + g)) for g in range(4)]
-    ranges = {"echo": (8, 12), "next": (8, 12), "fext": (10, 14), "ffe": (12, 16), "dfe": (10, 14)}
+    # and past P of each class often enough that the dither words run
+    ranges = {"echo": (8, 22), "next": (8, 22), "fext": (10, 26), "ffe": (12, 24), "dfe": (10, 26)}
     for name, (low, high) in ranges.items():
         for row in range(3):
             if row == 0:
                 word = cancel if name in ("echo", "next") else shifts(low, high) if rng.random() < 0.3 else 31
             else:
                 word = shifts(low, high)
-            items.append((step_address(name, row), step_word(word)))
+            items += step_items(name, row, word)
     cycle = add_writes(trace, 3, items)
     coefs = random_coefficients(build, rng, scale=0.02)
     coefs.values["ffe"][:, build.ffe_pre] = 1 << (sec("FFE_COEF_FRAC"))
@@ -840,8 +851,8 @@ def random_adapting_trace(build, rng, rate, master):
     add_writes(trace, freeze, [(CTRL, ctrl_word(RATE=rate == 200, MASTER=master, FILTERED=filtered, FREEZE=1))])
     add_writes(trace, freeze + int(rng.integers(20, 80)),
                [(CTRL, ctrl_word(RATE=rate == 200, MASTER=master, FILTERED=1 - filtered))])
-    add_writes(trace, at(250, 2000), [(step_address("ffe", 2), step_word(shifts(12, 16))),
-                                      (step_address("echo", 1), step_word(shifts(8, 12)))])
+    add_writes(trace, at(250, 2000), [*step_items("ffe", 2, shifts(12, 24)),
+                                      *step_items("echo", 1, shifts(8, 22))])
     add_writes(trace, at(700, 2100), [(CMD, SWAP_BOTH if build.thp else SWAP_RX)])
     request = at(2250, 2450)
     trace.reset_req = [(request, 1), (request + int(rng.integers(5, 40)), 0)]
@@ -890,6 +901,9 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
         expect(not len(differs[0]), f"{label}: live {name} differs at taps {differs[0][:4].tolist()}: "
                                     f"model {run.live.values[name][differs][:4].tolist()}, "
                                     f"reference {final[differs][:4].tolist()}")
+    words = list(range(28)) + list(range(32, 36))
+    expect([int(engine.rho[i]) for i in words] == [reference.rho[i] for i in words],
+           f"{label}: dither words differ at the end")
     expect(not wrong, f"{label}: {len(wrong)} decisions differ, first {wrong[:1]}: model "
                       f"{engine.index[wrong[0]].tolist() if wrong else ''} {engine.soft[wrong[0]].tolist() if wrong else ''}, "
                       f"reference {reference.decision(wrong[0])[3] if wrong else ''} {reference.decision(wrong[0])[1] if wrong else ''}")
@@ -913,7 +927,7 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
         expect(folds > 0 and wraps > 0, f"{label}: the run never folded or never wrapped")
     print(f"{label}: {engine.decisions} decisions and every live word agree; states {states}, "
           f"INIT entries {len(engine.init_entries)}, swaps {len(run.swaps)}, holds {reference.holds}, "
-          f"updates {reference.landed}, "
+          f"updates {reference.landed}, dithered updates by word {reference.dithered}, "
           f"frozen decisions by {reference.frozen_by}", file=out)
     return states, reference
 
@@ -923,6 +937,7 @@ def test_adapt(out):
     seen_states = set()
     frozen = set()
     holds = 0
+    dithered = set()
     thp = SMALL.with_params(thp=1)
     for seed, rate, master, build in ((1, 400, 1, SMALL), (2, 200, 0, SMALL), (3, 400, 0, SMALL), (4, 200, 1, SMALL),
                                       (5, 400, 1, thp), (6, 200, 0, thp)):
@@ -933,6 +948,9 @@ def test_adapt(out):
         seen_states.update(states)
         frozen.update(reference.frozen_by)
         holds += reference.holds
+        dithered.update(reference.dithered)
+    # echo, NEXT, FEXT, FFE and DFE by their first word
+    expect({0, 4, 16, 28, 32} <= dithered, f"some updaters never used their dither word: {sorted(dithered)}")
     expect({CANCEL, EQUALIZE, TRACK} <= seen_states, f"the runs never adapted in every state: {seen_states}")
     expect(frozen == {"FREEZE", "swap", "reset_req", "clip"}, f"freeze sources seen: {sorted(frozen)}")
     expect(holds > 0, "the first precursor hold never acted")
@@ -976,8 +994,8 @@ def filtered_run(filtered, out):
     # the FFE copy of the unity main tap below saturation
     items = [(CMD, HALT), (CTRL, ctrl_word(MASTER=1, FILTERED=filtered)), (sec("REG_MSE_DIV"), 0xFFFFFF),
              (REG_FILT_CFG, 9),
-             (step_address("echo", 2), step_word(14))]
-    items += [(step_address(name, row), step_word(31)) for name in ("next", "fext", "ffe", "dfe") for row in range(3)]
+             *step_items("echo", 2, 14)]
+    items += [item for name in ("next", "fext", "ffe", "dfe") for row in range(3) for item in step_items(name, row, 31)]
     cycle = add_writes(trace, 3, items)
     values = random_coefficients(build, np.random.default_rng(1), scale=0.0).values
     start = 40 * (-1) ** np.arange(build.echo_taps)
@@ -1059,7 +1077,7 @@ def startup_trace(model, build, lengths, track, master, seed=5):
 
     trace = new_trace(build)
     add_writes(trace, 3, [(CTRL, ctrl_word(MASTER=master)), (sec("REG_CANCEL_LEN"), cancel),
-                          (sec("REG_EQUALIZE_LEN"), equalize), (sec("REG_GEAR_LEN"), gear),
+                          (sec("REG_EQUALIZE_LEN"), equalize), *((address, gear) for address in GEAR_LEN_ADDRESSES),
                           (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF),
                           (sec("REG_MSE_DIV"), 0xFFFFFF)])
     add_beats(trace, 40 + np.arange(count), x, txsym)
@@ -1096,8 +1114,7 @@ def test_twin(out):
     def schedule(cycle):
         return (timeline[bisect.bisect_right(state_cycles, cycle) - 1][1],
                 gears[bisect.bisect_right(gear_cycles, cycle) - 1][1])
-    steps = {(name, row): [run.regs.words[sec("REG_STEP0") + 3 * c + row] >> (8 * g) & 31 for g in range(4)]
-             for c, name in enumerate(("echo", "next", "fext", "ffe", "dfe")) for row in range(3)}
+    steps = step_table(run.regs.words)
     from .fixed import sign_extend
 
     hold = int(sign_extend(run.regs.words[sec("REG_FFE_HOLD")] & 0x3FFFF, sec("COEF_W"))) / (1 << sec("FFE_COEF_FRAC"))

@@ -2,11 +2,13 @@
 
 import bisect
 from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass, replace
 
 import numpy as np
 
 from .params import PAIRS, Build, sec
-from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, QUIET, TRACK, Sequencer, mse_code
+from .sequencer import (CANCEL, CLASSES, EQUALIZE, GEAR_LEN_ADDRESSES, IDLE, INIT, QUIET, STEP_ROW, TRACK, Sequencer,
+                        gear_of, mse_code)
 
 CABLES = ("short", "mid", "long")
 RATES = (400, 200)
@@ -38,24 +40,55 @@ def beat_cycles(rate, count):
     return FIRST_CYCLE + (1 if rate == 400 else 2) * np.arange(count)
 
 
+@dataclass(frozen=True)
+class Settings:
+    """The training registers a start-up runs with: phase and gear lengths, the
+    step table as {class: three rows of eight shifts}, and the check thresholds."""
+
+    cancel_len: int
+    equalize_len: int
+    gear_len: tuple
+    steps: dict
+    cancel_check: int
+    mse_eq: int
+    mse_div: int
+
+    def words(self):
+        """Register writes that set these values."""
+        from .regs import step_words
+
+        items = [(sec("REG_CANCEL_LEN"), self.cancel_len), (sec("REG_EQUALIZE_LEN"), self.equalize_len)]
+        items += list(zip(GEAR_LEN_ADDRESSES, self.gear_len))
+        items += sorted(step_words(self.steps).items())
+        items += [(sec("REG_CANCEL_CHECK"), self.cancel_check), (sec("REG_MSE_EQ"), self.mse_eq),
+                  (sec("REG_MSE_DIV"), self.mse_div)]
+        return items
+
+    def step_table(self):
+        """{(class, row): shifts} as the twin takes it."""
+        return {(name, row): list(self.steps[name][row]) for name in CLASSES for row in range(3)}
+
+    def with_values(self, **changes):
+        return replace(self, **changes)
+
+
+def reset_settings():
+    """The values the register file comes out of reset with."""
+    from . import regs
+
+    return Settings(regs.CANCEL_LEN_RESET, regs.EQUALIZE_LEN_RESET, tuple(regs.GEAR_LEN_RESET),
+                    {name: tuple(tuple(row) for row in rows) for name, rows in regs.STEP_TABLE_RESET.items()},
+                    regs.CANCEL_CHECK_RESET, regs.MSE_EQ_THRESH_RESET, regs.MSE_DIV_THRESH_RESET)
+
+
 def reset_lengths():
-    """CANCEL_LEN, EQUALIZE_LEN and GEAR_LEN as they come out of reset."""
-    from .regs import RegisterFile
-
-    regs = RegisterFile(Build())
-    regs.reset()
-    return tuple(regs.words[sec(name)] for name in ("REG_CANCEL_LEN", "REG_EQUALIZE_LEN", "REG_GEAR_LEN"))
+    settings = reset_settings()
+    return settings.cancel_len, settings.equalize_len, settings.gear_len
 
 
-def reset_steps():
-    from .regs import step_reset_words
-
-    return step_reset_words()
-
-
-def schedule_from_lengths(build, lengths, beats, master, init_at):
+def schedule_from_lengths(build, settings, beats, master, init_at):
     """(state, gear) change points of a start-up that passes every check."""
-    cancel, equalize, gear_len = lengths
+    cancel, equalize = settings.cancel_len, settings.equalize_len
     order = [(INIT, sec("INIT_BEATS") + build.flush)]
     order += [(CANCEL, cancel), (QUIET, cancel)] if master else [(QUIET, cancel), (CANCEL, cancel)]
     order += [(EQUALIZE, equalize), (TRACK, None)]
@@ -67,11 +100,13 @@ def schedule_from_lengths(build, lengths, beats, master, init_at):
             states.append((int(beats[first - 1]) + 1, state))
             gears.append((int(beats[first - 1]) + 1, 0))
         stop = len(beats) if length is None else min(first + length, len(beats))
+        row = STEP_ROW.get(state)
+        gear_len = settings.gear_len[row] if row is not None else 0
         if gear_len:
-            for gear in (1, 2, 3):
-                b = first + gear * gear_len - 1
-                if b < stop and (length is None or gear * gear_len < length):
-                    gears.append((int(beats[b]) + 1, gear))
+            for gear in range(1, 8):
+                start = gear_len * ((1 << gear) - 1)
+                if first + start - 1 < stop and (length is None or start < length):
+                    gears.append((int(beats[first + start - 1]) + 1, gear))
         if length is None or first + length >= len(beats):
             break
         first += length
@@ -87,12 +122,12 @@ def schedule_function(states, gears):
     return schedule
 
 
-def line_signals(model, count, build, lengths, master, seed):
+def line_signals(model, count, build, settings, master, seed):
     """ADC samples and our symbols, with the partner following our timeline."""
     from .cable import simulate
     from .sec_model import level
 
-    cancel, equalize, _ = lengths
+    cancel, equalize = settings.cancel_len, settings.equalize_len
     init = sec("INIT_BEATS") + build.flush
     ours_from = init if master else init + cancel
     theirs_from = init + cancel if master else init
@@ -139,12 +174,11 @@ def pair_snr(errors):
     return [snr_db(errors[:, p]) for p in range(PAIRS)]
 
 
-def run_twin(build, model, x, txsym, beats, schedule, steps, init_entries, master):
+def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, master):
     from .fixed import sign_extend
     from .float_model import FloatAdapt
 
-    table = {(name, row): [steps[3 * c + row] >> (8 * g) & 31 for g in range(4)]
-             for c, name in enumerate(("echo", "next", "fext", "ffe", "dfe")) for row in range(3)}
+    table = settings.step_table()
     hold = None
     if not master:
         from .regs import RegisterFile
@@ -183,34 +217,34 @@ class MonitorLog:
         Sequencer._cancel_passes, Sequencer._equalize_passes = self.saved
 
 
-def prepare(cable, rate, build, symbols, master, lengths, seed):
+def prepare(cable, rate, build, symbols, master, settings, seed):
     from .cable import generate
 
     model = generate(cable, rate, echo_taps=build.echo_taps, next_taps=build.next_taps)
-    x, txsym, starts, sent = line_signals(model, symbols, build, lengths, master, seed)
+    x, txsym, starts, sent = line_signals(model, symbols, build, settings, master, seed)
     return model, x, txsym, starts, sent, beat_cycles(rate, symbols)
 
 
-def model_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, lengths=None, steps=None, seed=5):
+def model_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settings=None, seed=5,
+                  open_checks=True):
     """One start-up from reset through the bit-accurate model.
 
-    lengths and steps, if given, are written over the reset values before the
-    first beat. The checks are opened so the timeline is fixed, and the
-    monitor values the reset checks would have judged are returned."""
+    settings, if given, are written over the reset values before the first
+    beat. With open_checks the checks are opened so the timeline is fixed,
+    and the monitor values the reset checks would have judged are returned;
+    otherwise nothing but the role and the rate is written."""
     from .check import Run
     from .selftest_adapt import add_beats, add_writes, ctrl_word, new_trace
 
-    written = lengths
-    lengths = lengths or reset_lengths()
-    model, x, txsym, starts, sent, beats = prepare(cable, rate, build, symbols, master, lengths, seed)
+    written = settings is not None
+    settings = settings or reset_settings()
+    model, x, txsym, starts, sent, beats = prepare(cable, rate, build, symbols, master, settings, seed)
     trace = new_trace(build)
     items = [(sec("REG_CTRL"), ctrl_word(MASTER=master, RATE=rate == 200))]
     if written:
-        items += [(sec("REG_CANCEL_LEN"), lengths[0]), (sec("REG_EQUALIZE_LEN"), lengths[1]),
-                  (sec("REG_GEAR_LEN"), lengths[2])]
-    if steps:
-        items += [(sec("REG_STEP0") + index, word) for index, word in enumerate(steps)]
-    items += [(sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF)]
+        items += settings.words()
+    if open_checks:
+        items += [(sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF)]
     add_writes(trace, 3, items)
     add_beats(trace, beats, x, txsym)
     trace.end = int(beats[-1]) + 20
@@ -225,16 +259,37 @@ def model_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, lengt
     echo = (run.live.values["echo"].T >> shift) / scale
     nxt = (run.live.values["next"].T >> shift) / scale
     errors = engine.error[engine.pad:engine.pad + engine.decisions] / 256.0
-    last = slice(starts["cancel"] + 3 * lengths[0] // 4, starts["cancel"] + lengths[0])
+    last = slice(starts["cancel"] + 3 * settings.cancel_len // 4, starts["cancel"] + settings.cancel_len)
     raw = np.mean((engine.trimmed[last] / 4.0) ** 2, axis=0)
     left = np.mean((engine.residual[engine.pad:][last] / 8.0) ** 2, axis=0)
+    track = track_symbol(engine.timeline, beats)
+    levels = 2 * engine.index - 15
     return dict(timeline=engine.timeline, gears=engine.gears, init_entries=engine.init_entries,
                 retrain=list(engine.retrain), cancel=cancellation_db(model, echo, nxt),
                 snr=pair_snr(errors[snr_window(build, symbols)]),
-                symbol_errors=symbol_errors(2 * engine.index - 15, sent, build, symbols),
+                symbol_errors=symbol_errors(levels, sent, build, symbols),
+                track=track, track_errors=track_errors(levels, sent, track),
                 residual_db=list(10 * np.log10(raw / left)),
                 cancel_check=monitors.cancel, equalize_check=monitors.equalize,
                 track_mse=[mse_code(m) for m in engine.seq.mse])
+
+
+def track_symbol(timeline, beats):
+    """The beat at which TRACK is first shown, or None."""
+    for cycle, state in timeline:
+        if state == TRACK:
+            return int(np.searchsorted(beats, cycle))
+    return None
+
+
+def track_errors(levels, sent, track):
+    """Decisions from the TRACK entry on that miss the far-end level, per pair."""
+    from .cable import IL_PRECURSORS
+
+    if track is None:
+        return [None] * PAIRS
+    decisions = np.arange(max(track, IL_PRECURSORS), len(levels))
+    return [int(v) for v in np.sum(levels[decisions] != sent[decisions - IL_PRECURSORS], axis=0)]
 
 
 def snr_window(build, symbols):
@@ -252,35 +307,33 @@ def symbol_errors(levels, sent, build, symbols):
     return list(np.mean(levels[window] != sent[decisions - IL_PRECURSORS], axis=0))
 
 
-def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, lengths=None, steps=None, seed=5):
+def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settings=None, seed=5, bound=True):
     """The same start-up through the floating-point twin, on the schedule the
     sequencer follows when every check passes."""
     from .mmse import solve
 
-    lengths = lengths or reset_lengths()
-    steps = steps or reset_steps()
-    model, x, txsym, starts, sent, beats = prepare(cable, rate, build, symbols, master, lengths, seed)
+    settings = settings or reset_settings()
+    model, x, txsym, starts, sent, beats = prepare(cable, rate, build, symbols, master, settings, seed)
     init_entries = [INIT_ENTRY] if rate == 400 else [INIT_ENTRY, RATE_RESTART]
-    states, gears = schedule_from_lengths(build, lengths, beats, master, INIT_ENTRY)
+    states, gears = schedule_from_lengths(build, settings, beats, master, INIT_ENTRY)
     coefficients, error, levels = run_twin(build, model, x, txsym, beats, schedule_function(states, gears),
-                                           steps, init_entries, master)
+                                           settings, init_entries, master)
+    track = track_symbol(states, beats)
     return dict(states=states, gears=gears, init_entries=init_entries,
                 cancel=cancellation_db(model, coefficients.echo, coefficients.next),
                 snr=pair_snr(error[snr_window(build, symbols)]),
-                symbol_errors=symbol_errors(levels, sent, build, symbols), bound=solve(model, build=build).pair_snr_db)
+                symbol_errors=symbol_errors(levels, sent, build, symbols),
+                track=track, track_errors=track_errors(levels, sent, track),
+                bound=solve(model, build=build).pair_snr_db if bound else [float("nan")] * PAIRS)
 
 
 # model_startup: the six start-ups from reset, model and twin in parallel processes
 
 def reset_checks(result):
     """Misses of the checks at their reset values, from the monitors the model held."""
-    from .regs import RegisterFile
 
-    regs = RegisterFile(Build())
-    regs.reset()
-    shift = regs.words[sec("REG_CANCEL_CHECK")] & 31
-    equalize = regs.words[sec("REG_MSE_EQ")] & 0xFFFFFF
-    diverge = regs.words[sec("REG_MSE_DIV")] & 0xFFFFFF
+    settings = reset_settings()
+    shift, equalize, diverge = settings.cancel_check, settings.mse_eq, settings.mse_div
     misses = []
     for raw, res in result["cancel_check"]:
         if not all((r << shift) < a for a, r in zip(raw, res)):
@@ -319,9 +372,10 @@ def test_startup(out, workers=3):
         for key, future in futures.items():
             results[key] = future.result()
 
-    lengths = reset_lengths()
+    settings = reset_settings()
     print(f"start-up from reset at {SMALL.echo_taps} echo and {SMALL.next_taps} NEXT taps, master, "
-          f"{SYMBOLS} symbols; CANCEL_LEN {lengths[0]}, EQUALIZE_LEN {lengths[1]}, GEAR_LEN {lengths[2]}", file=out)
+          f"{SYMBOLS} symbols; CANCEL_LEN {settings.cancel_len}, EQUALIZE_LEN {settings.equalize_len}, "
+          f"GEAR_LEN_0 to 2 {settings.gear_len}", file=out)
     print("cancellation is echo plus NEXT left by the live coefficients against raw echo power, both from "
           "the true responses; residual is raw over residual power over the last quarter of CANCEL", file=out)
     print(f"SNR and symbol error rate over the last {SNR_WINDOW} decisions", file=out)

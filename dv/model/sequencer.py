@@ -24,7 +24,10 @@ MSE_MAX = (1 << sec("MSE_W")) - 1
 SNR_MAX = (1 << sec("SNR_W")) - 1
 SNR_BASE = sec("SNR_BASE")
 SNR_SLOPE = sec("SNR_SLOPE")
-MAX_GEAR = (1 << sec("GEAR_W")) - 1
+MAX_GEAR = 7
+# GEAR_LEN_h of rows 0 to 2, and STEP_c_h_w at STEP_BASE + 2 * (3c + h) + w
+GEAR_LEN_ADDRESSES = (0x042, 0x04B, 0x04C)
+STEP_BASE = 0x060
 MONITOR_FRAC = sec("MON_FRAC")
 
 # round(256 * log2(1 + f / 32)), half up
@@ -68,7 +71,18 @@ class Controls:
         return self.field(sec(register), 0, 20)
 
     def step(self, class_index, row, gear):
-        return self.field(sec("REG_STEP0") + 3 * class_index + row, 8 * gear, 5)
+        return self.field(step_address(class_index, row, gear >> 2), 8 * (gear & 3), 5)
+
+
+def step_address(class_index, row, word):
+    return STEP_BASE + 2 * (3 * class_index + row) + word
+
+
+def gear_of(beat, gear_length):
+    """Gear of beat number beat in a phase whose gear 0 lasts gear_length beats."""
+    if not gear_length:
+        return 0
+    return min(MAX_GEAR, (beat // gear_length + 1).bit_length() - 1)
 
 
 class Sequencer:
@@ -86,6 +100,8 @@ class Sequencer:
         self.state = IDLE
         self.gear = 0
         self.phase_beats = 0
+        self.gear_length = 0
+        self.phase_first = True
         self.first_cycle = True
         self.restart_waiting = None
         self.start_waiting = False
@@ -183,12 +199,17 @@ class Sequencer:
         phase_end = False
         waiting = self.restart_waiting is not None
 
+        # GEAR_LEN_h as it stands in the first cycle of the phase
+        if self.phase_first:
+            row = STEP_ROW.get(state)
+            self.gear_length = 0 if row is None else controls.field(GEAR_LEN_ADDRESSES[row], 0, 20)
+            self.phase_first = False
+
         # beats and the gear count on while a restart waits, but no check is taken
         if beat:
             number = self.phase_beats
             self.phase_beats += 1
-            gear_length = controls.length("REG_GEAR_LEN")
-            next_gear = min(MAX_GEAR, (number + 1) // gear_length) if gear_length else 0
+            next_gear = gear_of(number + 1, self.gear_length)
             length = self._length(controls)
             phase_end = not waiting and length is not None and number + 1 >= length
 
@@ -247,6 +268,7 @@ class Sequencer:
             self.init_entry = cycle + 1
         if enter_init or anew or next_state != state:
             self.phase_beats = 0
+            self.phase_first = True
             next_gear = 0
         if state == TRACK and next_state != TRACK:
             self.divergence = [0] * PAIRS

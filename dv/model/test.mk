@@ -14,3 +14,11 @@ $(addprefix test-,$(MODEL_TESTS)): test-model_%:
 
 cases:
 	$(MODEL_PYTHON) -m dv.model.cable dv/tests/cases
+
+# Full-size start-up on every cable and rate, one process per run; outside CI
+ACCEPT_JOBS ?= 6
+.PHONY: startup-acceptance
+startup-acceptance:
+	@mkdir -p $(MODEL_BUILD)
+	nice $(MODEL_PYTHON) -m dv.model.acceptance --jobs $(ACCEPT_JOBS) | tee $(MODEL_BUILD)/startup_acceptance.txt; \
+	    exit $${PIPESTATUS[0]}
