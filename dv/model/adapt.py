@@ -6,7 +6,7 @@ import numpy as np
 
 from . import dither
 from .coef import FILTER_BY_NAME, decode
-from .fixed import sign_extend, unpack, wrap
+from .fixed import clip, sign_extend, unpack, wrap
 from .params import AGGRESSORS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
@@ -60,14 +60,14 @@ UPDATE, HOLD = 0, 2
 
 
 def saturate_live(values):
-    result = np.clip(values, LIVE_MIN, LIVE_MAX)
+    result = clip(values, LIVE_MIN, LIVE_MAX)
     return result, bool((result != values).any())
 
 
 def quantize_ffe(taps, shift):
     """8-bit FFE copy of the filtered error, sat8((F + H) >>> S), from 18-bit taps."""
     half = (1 << shift) >> 1
-    return np.clip((taps + half) >> shift, -FFEQ_MAX - 1, FFEQ_MAX)
+    return clip((taps + half) >> shift, -FFEQ_MAX - 1, FFEQ_MAX)
 
 
 def sign(values):
@@ -775,7 +775,7 @@ class SegmentEngine:
         if n >= 0:
             limit = 1 << (sec("FFE_OUT_W") - 1)
             shift = sec("FFE_SHIFT")
-            self.y[n] = np.clip((self.ffe_sum[pad + n] + (1 << (shift - 1))) >> shift, -limit, limit - 1)
+            self.y[n] = clip((self.ffe_sum[pad + n] + (1 << (shift - 1))) >> shift, -limit, limit - 1)
 
     def _short(self, n, taps_dfe, lags_fext):
         pad = self.pad
@@ -834,7 +834,7 @@ class SegmentEngine:
         if forced and data.design_present[n]:
             levels = 2 * data.design_index[n] - 15
             limit = 1 << (sec("ERR_W") - 1)
-            self.error[pad + n] = np.clip(data.design_soft[n] - (levels << sec("SOFT_FRAC")), -limit, limit - 1)
+            self.error[pad + n] = clip(data.design_soft[n] - (levels << sec("SOFT_FRAC")), -limit, limit - 1)
             self.error_ok[pad + n] = True
             if self.build.thp:
                 # u is not on the port; the model's modulo count holds where its soft value agrees
@@ -849,7 +849,7 @@ class SegmentEngine:
             self.hat_ok[pad + n] = known or not forced
             self.error_ok[pad + n] = known or not forced
         limit = 1 << (ERRQ_W - 1)
-        self.errq[pad + n] = np.clip(self.error[pad + n] >> ERRQ_SHIFT, -limit, limit - 1)
+        self.errq[pad + n] = clip(self.error[pad + n] >> ERRQ_SHIFT, -limit, limit - 1)
 
     def _dfe_tail(self, b, cycle):
         d = b - self.pre

@@ -7,12 +7,17 @@ def as_int(value):
     return np.asarray(value, dtype=np.int64)
 
 
+def clip(value, low, high):
+    """np.clip without its per-call overhead, which dominates on the short rows of one beat."""
+    return np.minimum(np.maximum(value, low), high)
+
+
 def sat(value, width):
     """Clip to a signed width; also returns where it clipped."""
     value = as_int(value)
     low = -(1 << (width - 1))
     high = (1 << (width - 1)) - 1
-    return np.clip(value, low, high), (value < low) | (value > high)
+    return clip(value, low, high), (value < low) | (value > high)
 
 
 def round_shift(value, shift):

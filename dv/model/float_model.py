@@ -11,6 +11,8 @@ from .sequencer import CANCEL, EQUALIZE, QUIET, STEP_ROW, STEP_STOP, TRACK
 
 GAIN_UNITY = 1 << sec("GAIN_FRAC")
 AGGRESSOR_INDEX = np.array(AGGRESSORS)
+PATH_AGGRESSOR = AGGRESSOR_INDEX.reshape(-1)
+PATH_VICTIM = np.repeat(np.arange(PAIRS), 3)
 
 
 @dataclass
@@ -146,10 +148,12 @@ class FloatAdapt:
             return STEP_STOP
         return self.steps[(name, row)][gear]
 
-    def run(self, x, txsym, beats, init_entries):
+    def run(self, x, txsym, beats, init_entries, snapshots=()):
         """Errors (decision, pair) of a run with beat b in cycle beats[b], unity trim and zero delays.
 
-        INIT sets the FFE main tap to ffe_init, FFE_INIT.VALUE in real units."""
+        INIT sets the FFE main tap to ffe_init, FFE_INIT.VALUE in real units.
+        The echo and NEXT taps as they stand before each beat in snapshots
+        are kept in self.snapshots."""
         build = self.build
         pre = build.ffe_pre
         lead = sec("EF_LEAD") + sec("FFE_PRE")
@@ -157,22 +161,30 @@ class FloatAdapt:
         count = len(beats)
         pad = max(build.echo_taps, build.next_taps) + ALIGN_OFFSET + 2 * build.ffe_taps + 64
         levels = np.zeros((count + pad, PAIRS))
+        # levels and decisions of the aggressor of each path, so NEXT and FEXT slice without gathers
+        path_levels = np.zeros((count + pad, PATHS))
         residual = np.zeros((count + pad, PAIRS))
         ffe_step = np.zeros((count + pad, PAIRS))
         hat = np.zeros((count + pad, PAIRS))
+        path_hat = np.zeros((count + pad, PATHS))
         error = np.zeros((count + pad, PAIRS))
         echo = np.zeros((PAIRS, build.echo_taps))
-        nxt = np.zeros((PAIRS, 3, build.next_taps))
-        fext = np.zeros((PAIRS, 3, build.fext_taps))
+        nxt = np.zeros((PATHS, build.next_taps))
+        fext = np.zeros((PATHS, build.fext_taps))
         ffe = np.zeros((PAIRS, build.ffe_taps))
         dfe = np.zeros((PAIRS, build.dfe_taps))
-        echo_k = np.arange(build.echo_taps)
-        next_k = np.arange(build.next_taps)
-        lags = np.arange(build.fext_taps) + FEXT_FIRST_LAG
+        echo_taps, next_taps, fext_taps = build.echo_taps, build.next_taps, build.fext_taps
+        ffe_taps, dfe_taps = build.ffe_taps, build.dfe_taps
         entries = sorted(init_entries)
         write_at = [e + sec("INIT_WRITE") for e in entries]
         tx_levels = level(txsym)
+        ing_lat, dec_lat = sec("ING_LAT"), sec("DEC_LAT")
+        fb_decide, cancel_decide = sec("FB_DECIDE"), sec("CANCEL_DECIDE")
+        self.snapshots = {}
+        wanted = set(snapshots)
         for b in range(count):
+            if b in wanted:
+                self.snapshots[b] = (echo.copy(), nxt.copy())
             cycle = int(beats[b])
             while write_at and cycle > write_at[0]:
                 write_at.pop(0)
@@ -187,68 +199,69 @@ class FloatAdapt:
                 ffe[:, pre - 1] = self.hold
             row = pad + b
             levels[row] = 0 if state == QUIET else tx_levels[b]
+            path_levels[row] = levels[row][PATH_AGGRESSOR]
 
-            # residual and the FFE step it brings
+            # residual and the FFE step it brings; rows of a reversed slice are taps
             depth = row - ALIGN_OFFSET
-            replica = (echo * levels[depth - echo_k].T).sum(axis=1)
-            others = levels[depth - next_k][:, AGGRESSOR_INDEX]
-            replica += (nxt * others.transpose(1, 2, 0)).sum(axis=(1, 2))
+            replica = np.einsum("pk,kp->p", echo, levels[depth - echo_taps + 1:depth + 1][::-1])
+            paths = np.einsum("sk,ks->s", nxt, path_levels[depth - next_taps + 1:depth + 1][::-1])
+            replica += paths.reshape(PAIRS, 3).sum(axis=1)
             residual[row] = x[b] - replica
-            shift = self.shift("ffe", cycle + sec("ING_LAT") + 1)
+            shift = self.shift("ffe", cycle + ing_lat + 1)
             ffe_step[row] = 0 if shift == STEP_STOP else residual[row] * 2.0 ** -shift
 
             # decision and its feedback updates
             n = b - pre
             if n >= 0:
                 at = pad + n
-                span = residual[at + pre - np.arange(build.ffe_taps)]
-                y = (ffe * span.T).sum(axis=1)
-                own = hat[at - 1 - np.arange(build.dfe_taps)]
-                z = y - (dfe * own.T).sum(axis=1)
-                lagged = hat[at - lags][:, AGGRESSOR_INDEX]
-                z -= (fext * lagged.transpose(1, 2, 0)).sum(axis=(1, 2))
-                pam2 = self.schedule(cycle + sec("DEC_LAT") - 1)[0] == EQUALIZE
+                span = residual[at + pre - ffe_taps + 1:at + pre + 1][::-1]
+                y = np.einsum("pk,kp->p", ffe, span)
+                own = hat[at - dfe_taps:at][::-1]
+                z = y - np.einsum("pk,kp->p", dfe, own)
+                lagged = path_hat[at - fext_taps - FEXT_FIRST_LAG + 1:at - FEXT_FIRST_LAG + 1][::-1]
+                z -= np.einsum("sk,ks->s", fext, lagged).reshape(PAIRS, 3).sum(axis=1)
+                pam2 = self.schedule(cycle + dec_lat - 1)[0] == EQUALIZE
                 hat[at] = level(slice_index(z, pam2))
+                path_hat[at] = hat[at][PATH_AGGRESSOR]
                 error[at] = z - hat[at]
-                decide = cycle + sec("FB_DECIDE")
+                decide = cycle + fb_decide
                 if self.schedule(decide)[0] in (CANCEL, EQUALIZE, TRACK):
                     sign = np.where(error[at] >= 0, 1.0, -1.0)
                     shift = self.shift("ffe", decide)
                     if shift != STEP_STOP:
-                        ffe -= sign[:, None] * ffe_step[at + pre - np.arange(build.ffe_taps)].T
+                        ffe -= sign[:, None] * ffe_step[at + pre - ffe_taps + 1:at + pre + 1][::-1].T
                     shift = self.shift("dfe", decide)
                     if shift != STEP_STOP:
                         dfe += sign[:, None] * own.T * 2.0 ** -shift
                     shift = self.shift("fext", decide)
                     if shift != STEP_STOP:
-                        chosen = (lags - FEXT_FIRST_LAG) % groups == n % groups
-                        fext[:, :, chosen] += sign[:, None, None] * lagged.transpose(1, 2, 0)[:, :, chosen] \
+                        group = n % groups
+                        fext[:, group::groups] += sign[PATH_VICTIM][:, None] * lagged[group::groups].T \
                             * 2.0 ** -shift
 
             # canceller updates for sample j, decided T0(j + 31) + 15
             j = b - lead
-            decide = cycle + sec("CANCEL_DECIDE")
+            decide = cycle + cancel_decide
             state, _ = self.schedule(decide)
             if j >= 0 and state in (CANCEL, EQUALIZE, TRACK):
                 at = pad + j
                 if state == CANCEL:
                     cancel_error = residual[at]
                 elif self.filtered:
-                    cancel_error = (ffe * error[at - pre + np.arange(build.ffe_taps)].T).sum(axis=1)
+                    cancel_error = np.einsum("pk,kp->p", ffe, error[at - pre:at - pre + ffe_taps])
                 else:
                     cancel_error = error[at]
                 sign = np.where(cancel_error >= 0, 1.0, -1.0)
                 depth = at - ALIGN_OFFSET
+                group = j % groups
                 shift = self.shift("echo", decide)
                 if shift != STEP_STOP:
-                    taps = echo_k[j % groups::groups]
-                    echo[:, taps] += sign[:, None] * levels[depth - taps].T * 2.0 ** -shift
+                    window = levels[depth - echo_taps + 1:depth + 1][::-1]
+                    echo[:, group::groups] += sign[:, None] * window[group::groups].T * 2.0 ** -shift
                 shift = self.shift("next", decide)
                 if shift != STEP_STOP:
-                    taps = next_k[j % groups::groups]
-                    others = levels[depth - taps][:, AGGRESSOR_INDEX]
-                    nxt[:, :, taps] += sign[:, None, None] * others.transpose(1, 2, 0) * 2.0 ** -shift
-        self.coefficients = FloatSet(echo=echo, next=nxt.reshape(PATHS, -1), fext=fext.reshape(PATHS, -1),
-                                     ffe=ffe, dfe=dfe)
+                    window = path_levels[depth - next_taps + 1:depth + 1][::-1]
+                    nxt[:, group::groups] += sign[PATH_VICTIM][:, None] * window[group::groups].T * 2.0 ** -shift
+        self.coefficients = FloatSet(echo=echo, next=nxt, fext=fext, ffe=ffe, dfe=dfe)
         self.levels = hat[pad:pad + count - pre]
         return error[pad:pad + count - pre], residual[pad:pad + count]

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .coef import CoefficientSet
-from .fixed import as_int, round_shift, sat, wrap
+from .fixed import as_int, clip, round_shift, sat, wrap
 from .params import AGGRESSORS, PAIRS, Build, sec
 
 TRIM_W = sec("TRIM_W")
@@ -80,7 +80,7 @@ def slice_value(z, pam2=False):
     if pam2:
         index = np.where(z >= 0, PAM2_HIGH, PAM2_LOW)
     else:
-        index = np.clip((z >> (SLICE_FRAC + 1)) + LEVELS // 2, 0, LEVELS - 1)
+        index = clip((z >> (SLICE_FRAC + 1)) + LEVELS // 2, 0, LEVELS - 1)
     soft, soft_ovf = sat(round_shift(z, SOFT_SHIFT), SOFT_W)
     error, err_ovf = sat(soft - (level(index) << SOFT_FRAC), ERR_W)
     return index, soft, error, soft_ovf | err_ovf
@@ -93,7 +93,7 @@ def slice_modulo(z, pam2=False):
     z = as_int(z)
     limit = sec("FOLD_COUNT_MAX")
     fold = sec("FOLD_SHIFT")
-    count = np.clip((z + (1 << (fold - 1))) >> fold, -limit, limit)
+    count = clip((z + (1 << (fold - 1))) >> fold, -limit, limit)
     folded = z - (count << fold)
     index, soft, error, overflow = slice_value(folded, pam2)
     return index, soft, error, level(index) + 32 * count, overflow

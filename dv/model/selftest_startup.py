@@ -174,7 +174,7 @@ def pair_snr(errors):
     return [snr_db(errors[:, p]) for p in range(PAIRS)]
 
 
-def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, master):
+def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, master, snapshots=()):
     from .fixed import sign_extend
     from .float_model import FloatAdapt
 
@@ -188,8 +188,8 @@ def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, ma
         word = regs.words[sec("REG_FFE_HOLD")]
         hold = int(sign_extend(word & 0x3FFFF, sec("COEF_W"))) / (1 << sec("FFE_COEF_FRAC"))
     twin = FloatAdapt(build, table, schedule, filtered=True, master=master, hold=hold)
-    error, _ = twin.run(x, txsym, beats, init_entries)
-    return twin.coefficients, error, twin.levels
+    error, _ = twin.run(x, txsym, beats, init_entries, snapshots)
+    return twin.coefficients, error, twin.levels, twin.snapshots
 
 
 class MonitorLog:
@@ -316,14 +316,16 @@ def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settin
     model, x, txsym, starts, sent, beats = prepare(cable, rate, build, symbols, master, settings, seed)
     init_entries = [INIT_ENTRY] if rate == 400 else [INIT_ENTRY, RATE_RESTART]
     states, gears = schedule_from_lengths(build, settings, beats, master, INIT_ENTRY)
-    coefficients, error, levels = run_twin(build, model, x, txsym, beats, schedule_function(states, gears),
-                                           settings, init_entries, master)
+    phase_ends = [starts["cancel"] + settings.cancel_len, starts["track"]]
+    coefficients, error, levels, snapshots = run_twin(build, model, x, txsym, beats, schedule_function(states, gears),
+                                                      settings, init_entries, master, phase_ends)
     track = track_symbol(states, beats)
     return dict(states=states, gears=gears, init_entries=init_entries,
                 cancel=cancellation_db(model, coefficients.echo, coefficients.next),
                 snr=pair_snr(error[snr_window(build, symbols)]),
                 symbol_errors=symbol_errors(levels, sent, build, symbols),
                 track=track, track_errors=track_errors(levels, sent, track),
+                phase_cancel=[cancellation_db(model, *snapshots[b]) if b in snapshots else None for b in phase_ends],
                 bound=solve(model, build=build).pair_snr_db if bound else [float("nan")] * PAIRS)
 
 
