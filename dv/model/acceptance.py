@@ -12,13 +12,14 @@ from .selftest_startup import CABLES, CANCEL_TARGET_DB, RATES, SYMBOLS, TWIN_SNR
 FULL = Build()
 
 
-def least_squares_bound(cable, rate):
-    """Cancellation bound per pair of the structure, or None where no bound script is present."""
-    try:
-        from . import bound
-    except ImportError:
-        return None
-    return bound.cancellation_bound(cable, rate)
+def least_squares_bound(cable, rate, symbols):
+    """Cancellation bound per pair for the structure over the symbols in which the cancellers adapt,
+    and the raw echo over the ADC noise."""
+    from .bound import cancellation_bound_db
+    from .cable import echo_to_noise_db, generate
+
+    model = generate(cable, rate)
+    return cancellation_bound_db(model, symbols, FULL.echo_taps, FULL.next_taps), echo_to_noise_db(model)
 
 
 def job(kind, cable, rate, symbols):
@@ -27,7 +28,7 @@ def job(kind, cable, rate, symbols):
         result = model_startup(cable, rate, build=FULL, symbols=symbols, master=True, open_checks=False)
     else:
         result = twin_startup(cable, rate, build=FULL, symbols=symbols, master=True)
-        result["least_squares"] = least_squares_bound(cable, rate)
+        result["least_squares"], result["echo_to_noise"] = least_squares_bound(cable, rate, result["cancel_symbols"])
     result["seconds"] = time.monotonic() - started
     return result
 
@@ -48,8 +49,6 @@ def judge(cable, rate, model, twin, symbols):
             misses.append(f"{name}: retrain_req in cycles {model['retrain'][:6]}")
     if model["track"] is not None and not same_schedule(model, twin):
         misses.append(f"{name}: the model's state and gear timeline differs from the twin's")
-    if twin["least_squares"] is None:
-        misses.append(f"{name}: no least-squares bound (dv/model/bound.py missing)")
     for p in range(PAIRS):
         if model["cancel"][p] < CANCEL_TARGET_DB:
             misses.append(f"{name} pair {p}: cancellation {model['cancel'][p]:.2f} dB, target {CANCEL_TARGET_DB:.0f} dB")
@@ -86,9 +85,11 @@ def main(argv=None):
     for cable, rate in cases:
         model, twin = results[("model", cable, rate)], results[("twin", cable, rate)]
         bound = twin["least_squares"]
+        print(f"{cable} {rate} MBd: raw echo {twin['echo_to_noise']:.1f} dB above the ADC noise, cancellers adapt "
+              f"in {twin['cancel_symbols']} symbols", file=out)
         for p in range(PAIRS):
             print(f"{cable:6s} {rate:4d} {p:4d} | {figure(model['cancel'][p])} {figure(twin['cancel'][p])} "
-                  f"{figure(None if bound is None else bound[p])} | {figure(model['snr'][p])} "
+                  f"{figure(bound[p])} | {figure(model['snr'][p])} "
                   f"{figure(twin['snr'][p])} {figure(twin['bound'][p])} | {str(model['track_errors'][p]):>6s} "
                   f"{str(twin['track_errors'][p]):>6s} | {str(model['track']):>7s}", file=out)
         misses += judge(cable, rate, model, twin, args.symbols)

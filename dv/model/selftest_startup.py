@@ -274,6 +274,17 @@ def model_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, setti
                 track_mse=[mse_code(m) for m in engine.seq.mse])
 
 
+def canceller_symbols(settings, schedule, beats):
+    """Beats whose state and gear give the echo canceller a step."""
+    table = settings.step_table()
+    count = 0
+    for cycle in beats:
+        state, gear = schedule(int(cycle))
+        row = STEP_ROW.get(state)
+        count += row is not None and table[("echo", row)][gear] != 31
+    return count
+
+
 def track_symbol(timeline, beats):
     """The beat at which TRACK is first shown, or None."""
     for cycle, state in timeline:
@@ -321,6 +332,7 @@ def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settin
                                                       settings, init_entries, master, phase_ends)
     track = track_symbol(states, beats)
     return dict(states=states, gears=gears, init_entries=init_entries,
+                cancel_symbols=canceller_symbols(settings, schedule_function(states, gears), beats),
                 cancel=cancellation_db(model, coefficients.echo, coefficients.next),
                 snr=pair_snr(error[snr_window(build, symbols)]),
                 symbol_errors=symbol_errors(levels, sent, build, symbols),
