@@ -975,25 +975,25 @@ width plus 20 bits ahead of its shifter.
      - EQUALIZE
      - TRACK
    * - echo (0)
-     - 11, 14, 16, 19, 19, 19, 19, 19
-     - 31, 21, 21, 21, 21, 21, 21, 21
-     - 21, 21, 21, 21, 21, 21, 21, 21
+     - 10, 10, 11, 12, 14, 15, 15, 15
+     - 31, 31, 31, 31, 16, 17, 17, 17
+     - 17, 17, 18, 19, 19, 20, 20, 20
    * - NEXT (1)
-     - 11, 14, 16, 19, 19, 19, 19, 19
-     - 31, 21, 21, 21, 21, 21, 21, 21
-     - 21, 21, 21, 21, 21, 21, 21, 21
+     - 10, 10, 11, 12, 14, 15, 15, 15
+     - 31, 31, 31, 31, 16, 17, 17, 17
+     - 17, 17, 18, 19, 19, 20, 20, 20
    * - FEXT (2)
      - 31, 31, 31, 31, 31, 31, 31, 31
-     - 31, 17, 18, 19, 19, 19, 19, 19
-     - 20, 20, 20, 20, 20, 20, 20, 20
+     - 31, 31, 31, 31, 17, 18, 19, 19
+     - 20, 20, 20, 21, 21, 22, 22, 22
    * - FFE (3)
      - 31, 31, 31, 31, 31, 31, 31, 31
-     - 20, 19, 21, 23, 23, 23, 23, 23
-     - 23, 23, 24, 24, 24, 24, 24, 24
+     - 20, 20, 20, 20, 19, 21, 23, 23
+     - 23, 23, 24, 24, 24, 25, 25, 25
    * - DFE (4)
      - 31, 31, 31, 31, 31, 31, 31, 31
-     - 13, 14, 16, 17, 17, 17, 17, 17
-     - 17, 18, 18, 18, 18, 18, 18, 18
+     - 13, 13, 13, 13, 14, 16, 17, 17
+     - 17, 18, 18, 18, 19, 19, 19, 19
 
 Which classes run
 ~~~~~~~~~~~~~~~~~
@@ -1873,35 +1873,35 @@ ignore writes.
      - 19:0
      - LEN
      - RW
-     - 20000
+     - 10000
      - symbols in each of CANCEL and QUIET
    * - 0x041
      - EQUALIZE_LEN
      - 19:0
      - LEN
      - RW
-     - 14000
+     - 0C000
      - symbols in EQUALIZE
    * - 0x042
      - GEAR_LEN_0
      - 19:0
      - LEN
      - RW
-     - 04000
+     - 00800
      - beats of gear 0 in CANCEL, each later gear twice the one before
    * - 0x043
      - CANCEL_CHECK
      - 4:0
      - SHIFT
      - RW
-     - 07
+     - 05
      - CANCEL passes if residual power times 2^SHIFT is below raw power
    * - 0x044
      - MSE_EQ_THRESH
      - 23:0
      - THRESH
      - RW
-     - 005000
+     - 00C000
      - EQUALIZE passes if MSE is below this (Q8.16)
    * - 0x045
      - MSE_DIV_THRESH
@@ -1957,14 +1957,14 @@ ignore writes.
      - 19:0
      - LEN
      - RW
-     - 04000
+     - 00400
      - beats of gear 0 in EQUALIZE
    * - 0x04C
      - GEAR_LEN_2
      - 19:0
      - LEN
      - RW
-     - 04000
+     - 02000
      - beats of gear 0 in TRACK
    * - 0x050
      - TIMING_CFG

@@ -1048,7 +1048,7 @@ def test_filtered(out):
 def startup_trace(model, build, lengths, track, master, seed=5):
     """A start-up from reset on a cable, with the partner taking its turns on our timeline.
 
-    lengths are CANCEL_LEN, EQUALIZE_LEN and GEAR_LEN; the step table keeps its
+    lengths are CANCEL_LEN, EQUALIZE_LEN and GEAR_LEN_0 to 2; the step table keeps its
     reset values and the checks pass on any progress, so the timeline is fixed.
     Returns the trace, the samples, our symbols and the first beat of each state."""
     from .cable import simulate
@@ -1077,7 +1077,7 @@ def startup_trace(model, build, lengths, track, master, seed=5):
 
     trace = new_trace(build)
     add_writes(trace, 3, [(CTRL, ctrl_word(MASTER=master)), (sec("REG_CANCEL_LEN"), cancel),
-                          (sec("REG_EQUALIZE_LEN"), equalize), *((address, gear) for address in GEAR_LEN_ADDRESSES),
+                          (sec("REG_EQUALIZE_LEN"), equalize), *zip(GEAR_LEN_ADDRESSES, gear),
                           (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF),
                           (sec("REG_MSE_DIV"), 0xFFFFFF)])
     add_beats(trace, 40 + np.arange(count), x, txsym)
@@ -1098,7 +1098,10 @@ def test_twin(out):
     build = Build(echo_taps=64, next_taps=32)
     model = generate("mid", 400, echo_taps=build.echo_taps, next_taps=build.next_taps)
     bound = solve(model, build=build).snr_db
-    lengths = (24576, 32768, 8192)
+    from .selftest_startup import reset_settings
+
+    settings = reset_settings()
+    lengths = (settings.cancel_len // 4, settings.equalize_len // 4, tuple(g // 4 for g in settings.gear_len))
     trace, x, txsym, starts = startup_trace(model, build, lengths, 8000, master=0)
     run = Run(trace, build)
     run.replay()
