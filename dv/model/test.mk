@@ -20,5 +20,6 @@ ACCEPT_JOBS ?= 6
 .PHONY: startup-acceptance
 startup-acceptance:
 	@mkdir -p $(MODEL_BUILD)
-	nice $(MODEL_PYTHON) -m dv.model.acceptance --jobs $(ACCEPT_JOBS) | tee $(MODEL_BUILD)/startup_acceptance.txt; \
+	PYTHONPYCACHEPREFIX=$(abspath $(MODEL_BUILD))/pycache nice $(PYTHON) -m dv.model.acceptance --jobs $(ACCEPT_JOBS) \
+	    | tee $(MODEL_BUILD)/startup_acceptance.txt; \
 	    exit $${PIPESTATUS[0]}
