@@ -945,7 +945,9 @@ FEXT chains, DFE) or forms a step (FFE) with ``P < s < 31``, and it advances by
 19 such steps at the end of that cycle. Every entry of a group update, and
 every DFE tap of a pair, takes the same ρ in one update. ``reset`` loads
 updater i with ``(40503 * (i + 1)) mod 2^20``. INIT, a swap and a freeze leave
-the words alone.
+the words alone. An echo update dropped for the pair under capture leaves that
+pair's word alone, and a FEXT group with no lag (fewer than eight FEXT taps)
+still uses its word when the chain updates.
 
 .. list-table::
    :header-rows: 1

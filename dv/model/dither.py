@@ -6,7 +6,7 @@ from .params import PAIRS, PATHS
 
 WIDTH = 20
 MASK = (1 << WIDTH) - 1
-STEPS_PER_USE = 20
+STEPS_PER_USE = 19
 SEED = 40503
 
 # updater index i of each word
@@ -29,7 +29,7 @@ def _advance_one(word):
     return word
 
 
-# The register is linear over GF(2), so 20 steps split into two table lookups.
+# The register is linear over GF(2), so the steps of one use split into two table lookups.
 _LOW = np.array([_advance_one(w) for w in range(1 << 10)], dtype=np.int64)
 _HIGH = np.array([_advance_one(w << 10) for w in range(1 << 10)], dtype=np.int64)
 

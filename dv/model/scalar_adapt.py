@@ -25,8 +25,8 @@ def sgn(value):
 
 
 def lfsr(word):
-    """The dither word after one use: 20 steps of x^20 + x^17 + 1."""
-    for _ in range(20):
+    """The dither word after one use: 19 steps of x^20 + x^17 + 1."""
+    for _ in range(19):
         word = ((word << 1) | (((word >> 19) ^ (word >> 16)) & 1)) & 0xFFFFF
     return word
 
