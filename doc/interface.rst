@@ -808,6 +808,19 @@ count reaches ``DIV_COUNT`` (0 counts as 1, and a count already past a
 lowered ``DIV_COUNT`` counts as reaching it), ``IRQ_STATUS.DIVERGE`` is set
 and the sequencer restarts from the next cycle.
 
+The MSE average is cleared only in INIT, so TRACK starts from the average
+that passed the EQUALIZE check, and each divergence count starts at 0 with
+the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. Software
+keeps ``MSE_EQ_THRESH`` at or below ``MSE_DIV_THRESH`` (the reset values are
+0x005000 and 0x010000), so every pair enters TRACK at or below the divergence
+threshold and counts only once TRACK raises its average above it. No register
+enforces the rule. With ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can
+pass EQUALIZE with ``MSE_p`` above the divergence threshold, and its count
+then grows from the first decision of TRACK. Unless one of its updates leaves
+``MSE_p`` at or below ``MSE_DIV_THRESH`` first, the count reaches
+``DIV_COUNT`` after that many decisions, which sets ``DIVERGE`` and restarts
+as above.
+
 ``TRAIN_FAIL``, ``DIVERGE`` and ``TRAIN_DONE`` (set on entering TRACK) read 1
 in ``IRQ_STATUS`` from the second cycle of the state that follows the event.
 
@@ -877,7 +890,9 @@ the update's decision cycle, and otherwise the slicer error, filtered if
 
 with S the field ``FILT_CFG.SHIFT`` and H equal to ``2^(S-1)``, or 0 when S
 is 0. ``F`` is a live FFE coefficient (its upper 18 bits, Q3.15) as it
-stands in cycle ``T0(j + 31) + 13``, and S is read in the same cycle. The
+stands in cycle ``T0(j + 31) + 13``, and S is read one cycle earlier, in
+``T0(j + 31) + 12``, because the field passes a register before it reaches
+the 128 taps. The
 FFE of a converged line has its main tap near ``FFE_INIT`` and its other
 taps well below it, so S is chosen to keep the main tap inside the 8-bit
 range with room to grow while the small taps keep a few bits (the reset
@@ -1019,15 +1034,36 @@ regressor holds that sample when HOLDOFF is at least 32. While a snapshot
 is captured, updates of the captured pair's echo are dropped as
 `Diagnostics packets`_ gives.
 
-While the state is EQUALIZE or TRACK, ``CTRL.MASTER`` is clear and
-``FFE_HOLD.ENABLE`` is set in cycle t, the first precursor tap (tap
-``FFE_PRE - 1``) of every pair is set to ``FFE_HOLD.VALUE`` of cycle t + 1
-with zero guard bits at the end of cycle t + 1, and no update or exchange
-changes it then.
-Without that constraint the FFE re-centres itself on any phase, the
-Mueller-Muller average returns to zero wherever the phase has drifted, and
-the phase walks away until the precursor span runs out. The reference model
-and its floating-point twin apply the same hold.
+While the timing loop runs, the first precursor tap (tap ``FFE_PRE - 1``)
+of every pair is held. Without that constraint the FFE re-centres itself on
+any phase, the Mueller-Muller average returns to zero wherever the phase has
+drifted, and the phase walks away until the precursor span runs out. The
+tap cannot be held from the start of EQUALIZE, because INIT leaves it at 0
+and the eye of a real line does not open with it there. So in EQUALIZE every
+FFE tap adapts freely until the eye first opens, and the hold takes the
+tap's own value when the loop takes its first decision.
+
+The loop has started in cycle t, written started(t), if it took a decision
+in some cycle U before t (see `Loop filter and phase accumulator`_) and
+run holds in every cycle from U to t - 1. The hold is on in cycle t + 1 if,
+in cycle t, the state is EQUALIZE or TRACK, ``CTRL.MASTER`` is clear,
+``FFE_HOLD.ENABLE`` is set, and either ``FFE_HOLD.SOURCE`` is clear or
+started(t) holds. While the hold is on in cycle t + 1:
+
+* with ``SOURCE`` set in t, the tap keeps at the end of t + 1 the live value
+  it has in t + 1, guard bits included,
+* with ``SOURCE`` clear in t, the tap is set to ``FFE_HOLD.VALUE`` of cycle
+  t + 1 with zero guard bits at the end of t + 1,
+
+and no update or exchange changes it. With the reset values (``ENABLE`` and
+``SOURCE`` set), a slave whose loop takes its first decision in cycle U
+keeps the value the tap has in cycle U + 2, so every FFE update that lands
+at the end of U + 1 or earlier is in it and none after. With one cycle per
+beat and first decision n, that is the updates of decisions up to n + 4.
+INIT stops the loop, so every retrain takes the value afresh. ``SOURCE``
+clear gives the programmed hold from the first cycle of EQUALIZE, for
+software that loads a known set. The reference model and its floating-point
+twin apply the same hold.
 
 Update timing
 ~~~~~~~~~~~~~
@@ -1130,9 +1166,9 @@ do not see the phase move. In master mode the partner recovers our clock and
 ``phase_code`` holds ``PHASE_CFG.MASTER_CODE``.
 
 The loop runs in cycle t, written run(t), when ``CTRL.MASTER`` is clear and
-the state is EQUALIZE or TRACK in t. This is the condition of the
-first-precursor hold in `Which classes run`_. A freeze of adaptation does not
-stop the loop.
+the state is EQUALIZE or TRACK in t. The first-precursor hold in `Which
+classes run`_ follows the same condition and the loop's first decision. A
+freeze of adaptation does not stop the loop.
 
 Phase detector
 ~~~~~~~~~~~~~~
@@ -1250,19 +1286,28 @@ the window and the lock follow in every cycle t::
     lock(t + 1)      = run(t) and C(t) = 4096 and -X < A(t) < X and -F < T(t) < F
     lock_lost(t + 1) = lock(t) and run(t) and not lock(t + 1)
 
-where F is ``SEC_TIMING_LOCK_FREQ`` (8192). At the end of U a taken decision
-also updates S and C, with A and X as they stand in U::
+where F is ``SEC_TIMING_LOCK_FREQ`` (8192). At the end of U, if run(U)
+holds, decision n updates S and C, with A and X as they stand in U::
 
-    S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)        (leak 10)
-    C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if -X < A < X (wait 4096)
-    C <- 0                                 otherwise
+    S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if taken     (leak 10)
+    C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if taken, eye open and -X < A < X
+    C <- 0                                 otherwise            (wait 4096)
+
+The eye of decision n is open as `Phase detector`_ gives, in both states:
+``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512)
+for every pair set in ``TIMING_CFG.PAIRS`` as read for decision n, and with
+no pair set the eye is open. In EQUALIZE a decision with a closed eye is not
+taken and moves nothing but C. In TRACK it is taken as usual and clears C, so
+a locked loop that meets a closed eye in U shows lock low and ``lock_lost``
+in cycle U + 2. Lock therefore needs the eye open on every selected pair for
+the whole wait.
 
 ``timing_lock`` carries lock and reads as ``STATUS.LOCK``. ``lock_lost`` is a
 one-cycle event, and ``IRQ_STATUS.LOCK_LOST`` reads 1 from the cycle after
 it. The wait keeps the empty average of a new acquisition from claiming lock,
 and the doubled window on the way out keeps detector noise from toggling the
-bit. Because C counts only decisions with an open eye in EQUALIZE, a slave
-whose equalizers have not opened the eye does not claim lock there. At the
+bit. Because C counts only decisions with an open eye, a slave whose
+equalizers have not opened the eye does not claim lock. At the
 reset window of 256 (one level squared) and the slope above, lock is taken
 with an average phase error below 0.2 code and kept below 0.4 code.
 
@@ -1276,8 +1321,12 @@ every excursion restarts the wait. For example, at 2,000 ppm a loop that
 follows turns the phase by about 0.26 code per symbol, which T refuses, and
 one that slips keeps restarting the wait. A far end that moves faster than the loop can
 follow at all (several thousand ppm) spins the error so quickly that the
-average stays inside the window, and the loop can then claim lock. Such a
-line is caught by the MSE divergence count instead.
+average can stay inside the window with T small. The eye term refuses that
+loop, because the sampling instant then sweeps across the symbol, and every
+pass near the symbol edge leaves a selected pair two levels or more off its
+decision and restarts the wait. At 2,500 ppm the phase turns by a whole
+symbol in about 400 symbols, ten times within one wait. Such a line never
+locks and is caught by the MSE divergence count.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1358,6 +1407,9 @@ Responses
    * - write of the live window
      - SLAVEERROR
      - none
+   * - write of ``CTRL`` that changes ``RATE`` around a swap
+     - SLAVEERROR
+     - none, no field of the word changes
    * - write of the shadow window, no swap pending
      - OKAY
      - enabled bytes written
@@ -1394,6 +1446,18 @@ counts as running from the cycle before it shows, so a ``SWAP`` judged in
 the first cycle after ``reset`` with ``CTRL.AUTO_START`` set, or in the cycle
 in which a restart that waited for a swap fires (to INIT or to IDLE),
 answers SLAVEERROR.
+
+A ``CTRL`` write beat that takes effect in cycle e changes ``RATE`` if its
+bit 0 differs from ``CTRL.RATE`` as it stands in e - 1 and byte lane 0 is
+enabled (or no lane is, see `Byte lanes`_). Such a beat is refused if
+``STATUS.SWAP_PENDING`` is high in e - 1 or in e, that is while a swap runs
+or when a ``SWAP`` was judged in e - 1, so no symbol of a swap sees the rate
+change under it. A refused beat changes no field of ``CTRL`` (the write has
+no effect at all) and answers SLAVEERROR. Note that the beat is judged in
+e - 1, later than a ``CMD`` beat, so a ``SWAP`` taken right behind a ``CTRL``
+write in the same burst or the next command is accepted and refuses the
+rate change. A ``CTRL`` write that keeps ``RATE`` is taken as usual during a
+swap.
 
 A write burst answers SLAVEERROR if any of its beats does, and its other beats
 still take effect. A read burst carries the response of each beat with that
@@ -1930,7 +1994,15 @@ ignore writes.
      - VALUE
      - RW
      - 0
-     - first precursor tap held while the timing loop runs
+     - first precursor tap held while the timing loop runs, with SOURCE 0
+   * -
+     -
+     - 30
+     - SOURCE
+     - RW
+     - 1
+     - 1 to keep the tap's live value from the loop's first decision, 0 to
+       hold VALUE
    * -
      -
      - 31
@@ -2115,9 +2187,12 @@ Where requests meet
    * - capture and INIT
      - both run, and a snapshot taken while INIT writes its zeros holds
        old or zero values tap by tap, order free
-   * - retrain (``START``, failed check, rate change) during a swap
+   * - retrain (``START``, failed check, divergence) during a swap
      - answered OKAY, INIT shows from the cycle after ``SWAP_PENDING`` falls,
        and a ``HALT`` before then cancels it
+   * - ``CTRL`` write that changes ``RATE``, taking effect in cycle e, with
+       ``SWAP_PENDING`` high in e - 1 or e
+     - SLAVEERROR, no field of ``CTRL`` changes (see `Responses`_)
    * - MM write to a window taken after w and before ``SWAP_PENDING`` falls
      - SLAVEERROR, even if its burst completes after the swap
    * - adaptation update and a swap
@@ -2134,7 +2209,7 @@ Where requests meet
      - the burst completes and is answered
    * - ``reset_req`` and a new command in the same cycle
      - the command is taken under the allowance and answered SLAVEERROR
-   * - ``CTRL.RATE`` write taken in cycle w
+   * - ``CTRL.RATE`` write taken in cycle w and not refused
      - takes effect at once, for the beats already in the pipeline too, and
        training, if running, restarts at INIT. If a beat has T0 from
        w - 1 - ``SEC_LAT_CYCLES`` to w + 4, decisions from
@@ -2302,8 +2377,9 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe
      - sec_adapt
      - t + 1
-     - ``Fq`` of every live FFE coefficient, from F and ``FILT_CFG.SHIFT`` as
-       they stand in cycle t, 4 x 32 x 8 bits, tap k of pair p at
+     - ``Fq`` of every live FFE coefficient, from F as it stands in cycle t
+       and ``FILT_CFG.SHIFT`` as it stands in t - 1, 4 x 32 x 8 bits, tap k
+       of pair p at
        ``[8 * (32 * p + k) +: 8]``
    * - ``train_state``, ``train_gear``
      - sec_train
@@ -2356,11 +2432,16 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe
      - T0(i) + 6
      - FFE shift for residual i, 31 for a zero step
-   * - ``ffe_hold_en``
+   * - ``ffe_hold_en``, ``ffe_hold_keep``
      - sec_adapt
      - sec_ffe
      - t + 1
-     - first precursor hold
+     - first precursor hold on, and ``FFE_HOLD.SOURCE`` of cycle t
+   * - ``timing_started``
+     - sec_timing
+     - sec_adapt
+     - as held
+     - started(t), the loop has taken a decision since it last started
    * - ``ffe_init``, ``dfe_init``, ``thp_init``
      - sec_adapt
      - sec_ffe, sec_slicer, sec_txhist
