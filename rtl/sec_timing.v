@@ -4,9 +4,9 @@
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
 // phase_code. In EQUALIZE a beat is taken only while the eye is open, with
 // every selected pair within two levels of its decisions. Lock needs a leaky
-// average of the detector that stayed inside LOCK_CFG.WINDOW for the whole
-// wait and an integral term below the frequency limit, so a loop whose phase
-// keeps turning cannot claim it.
+// average of the detector that stayed inside LOCK_CFG.WINDOW, with the eye
+// open, for the whole wait and an integral term below the frequency limit, so
+// a loop whose phase keeps turning cannot claim it.
 
 `include "sec_defs.vh"
 
@@ -31,6 +31,7 @@ module sec_timing #(
     output wire [`SEC_PHASE_W-1:0] phase_code,
     output wire                    timing_lock,
     output wire                    lock_lost,
+    output wire                    timing_started,
     output wire                    ovf_timing
 );
 
@@ -196,6 +197,11 @@ module sec_timing #(
 
   // Only EQUALIZE checks the eye
   wire take = loop_valid_reg && run && (loop_open_reg || train_state == ST_TRACK);
+  wire closed = loop_valid_reg && run && !loop_open_reg;
+
+  // Loop has taken a decision since it last started
+  reg started_reg;
+  wire started_next = run && (started_reg || take);
 
   wire [  INT_W:0] integrator_sum = {integrator_reg[INT_W-1], integrator_reg} +
       {{(INT_W + 1 - Z_W) {loop_input_reg[Z_W-1]}}, loop_input_reg};
@@ -250,10 +256,15 @@ module sec_timing #(
     if (!run) begin
       average_next = {AVG_W{1'b0}};
       count_next   = {COUNT_W{1'b0}};
-    end else if (take) begin
-      average_next = average_reg + {{LEAK{loop_input_reg[Z_W-1]}}, loop_input_reg} - average_leak;
-      if (!in_window) count_next = {COUNT_W{1'b0}};
-      else if (!settled) count_next = count_reg + 1'b1;
+    end else begin
+      if (take) begin
+        average_next = average_reg + {{LEAK{loop_input_reg[Z_W-1]}}, loop_input_reg} - average_leak;
+        if (!in_window) count_next = {COUNT_W{1'b0}};
+        else if (!settled) count_next = count_reg + 1'b1;
+      end
+
+      // A closed eye restarts the wait in TRACK as well
+      if (closed) count_next = {COUNT_W{1'b0}};
     end
   end
 
@@ -269,6 +280,7 @@ module sec_timing #(
       count_reg      <= {COUNT_W{1'b0}};
       lock_reg       <= 1'b0;
       lost_reg       <= 1'b0;
+      started_reg    <= 1'b0;
     end else begin
       phase_reg      <= phase_next;
       integral_reg   <= integral_next;
@@ -278,12 +290,14 @@ module sec_timing #(
       count_reg      <= count_next;
       lock_reg       <= lock_next;
       lost_reg       <= lock_reg && run && !lock_next;
+      started_reg    <= started_next;
     end
   end
 
-  assign phase_code  = phase_reg[ACC_W-1:FRAC_W];
+  assign phase_code = phase_reg[ACC_W-1:FRAC_W];
   assign timing_lock = lock_reg;
-  assign lock_lost   = lost_reg;
-  assign ovf_timing  = ovf_reg;
+  assign lock_lost = lost_reg;
+  assign timing_started = started_reg;
+  assign ovf_timing = ovf_reg;
 
 endmodule

@@ -9,6 +9,8 @@ module sec_timing_chk (
     input logic [     `SEC_PHASE_W-1:0] cfg_phase_master,
     input logic                         run,
     input logic                         take,
+    input logic                         closed,
+    input logic                         timing_started,
     input logic [`SEC_TIMING_INT_W-1:0] integrator,
     input logic [`SEC_TIMING_ACC_W-1:0] integral,
     input logic                         in_window,
@@ -63,9 +65,22 @@ module sec_timing_chk (
   a_count_limit :
   assert property (@(posedge clk) disable iff (reset) count <= LOCK_WAIT);
 
-  // A beat with a closed eye is not taken, so it is not counted either
+  // Only a taken beat with an open eye counts, and a closed eye restarts the wait
   a_count_on_take :
-  assert property (@(posedge clk) disable iff (reset) run && !take |=> $stable(count));
+  assert property (@(posedge clk) disable iff (reset) run && !take && !closed |=> $stable(count));
+
+  a_count_closed :
+  assert property (@(posedge clk) disable iff (reset) closed |=> count == '0);
+
+  // The first precursor hold starts at the first taken beat of each run
+  a_started_take :
+  assert property (@(posedge clk) disable iff (reset) run && take |=> timing_started);
+
+  a_started_run :
+  assert property (@(posedge clk) disable iff (reset) !run |=> !timing_started);
+
+  a_started_first :
+  assert property (@(posedge clk) disable iff (reset) !timing_started && !take |=> !timing_started);
 
   a_lock_in_loop :
   assert property (@(posedge clk) disable iff (reset) !run |=> !timing_lock);
@@ -98,6 +113,8 @@ bind sec_timing sec_timing_chk u_chk (
     .cfg_phase_master(cfg_phase_master),
     .run(run),
     .take(take),
+    .closed(closed),
+    .timing_started(timing_started),
     .integrator(integrator_reg),
     .integral(integral_reg),
     .in_window(in_window),
