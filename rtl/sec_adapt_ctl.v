@@ -16,6 +16,8 @@ module sec_adapt_ctl #(
     input wire                         cfg_freeze,
     input wire                         cfg_master,
     input wire                         cfg_ffe_hold_en,
+    input wire                         cfg_hold_source,
+    input wire                         timing_started,
     input wire [                 15:0] cfg_clip_holdoff,
     input wire [`SEC_STEP_REGS*32-1:0] cfg_step,
 
@@ -64,6 +66,7 @@ module sec_adapt_ctl #(
     output wire [`SEC_PAIRS-1:0] ffe_upd_negative,
     output wire [           4:0] ffe_shift,
     output wire                  ffe_hold_en,
+    output wire                  ffe_hold_keep,
     output wire [`SEC_PAIRS-1:0] dfe_upd_en,
     output wire [`SEC_PAIRS-1:0] dfe_upd_negative,
     output wire [           4:0] dfe_upd_shift,
@@ -206,6 +209,7 @@ module sec_adapt_ctl #(
   reg [PAIRS-1:0] ffe_upd_negative_reg;
   reg [4:0] ffe_shift_reg;
   reg ffe_hold_en_reg;
+  reg ffe_hold_keep_reg;
   reg [PAIRS-1:0] dfe_upd_en_reg;
   reg [PAIRS-1:0] dfe_upd_negative_reg;
   reg [4:0] dfe_upd_shift_reg;
@@ -257,6 +261,7 @@ module sec_adapt_ctl #(
       ffe_upd_en_reg     <= {PAIRS{1'b0}};
       dfe_upd_en_reg     <= {PAIRS{1'b0}};
       ffe_hold_en_reg    <= 1'b0;
+      ffe_hold_keep_reg  <= 1'b0;
       decision_reg       <= {(DEC_DEPTH * PAIRS * DEC_W) {1'b0}};
     end else begin
       clip_count_reg <= clip_count_next;
@@ -282,8 +287,10 @@ module sec_adapt_ctl #(
       ffe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_FFE]}};
       dfe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_DFE]}};
 
+      // With SOURCE set the tap adapts until the loop's first decision
       ffe_hold_en_reg <= ((train_state == `SEC_ST_EQUALIZE) || (train_state == `SEC_ST_TRACK)) &&
-          !cfg_master && cfg_ffe_hold_en;
+          !cfg_master && cfg_ffe_hold_en && (!cfg_hold_source || timing_started);
+      ffe_hold_keep_reg <= cfg_hold_source;
 
       decision_reg <= decision_next;
     end
@@ -344,6 +351,7 @@ module sec_adapt_ctl #(
   assign ffe_upd_negative = ffe_upd_negative_reg;
   assign ffe_shift        = ffe_shift_reg;
   assign ffe_hold_en      = ffe_hold_en_reg;
+  assign ffe_hold_keep    = ffe_hold_keep_reg;
   assign dfe_upd_en       = dfe_upd_en_reg;
   assign dfe_upd_negative = dfe_upd_negative_reg;
   assign dfe_upd_shift    = dfe_upd_shift_reg;

@@ -71,6 +71,7 @@ module sec_csr #(
     output wire [                         3:0] cfg_mse_leak,
     output wire [             `SEC_COEF_W-1:0] cfg_ffe_hold,
     output wire                                cfg_ffe_hold_en,
+    output wire                                cfg_hold_source,
     output wire [             `SEC_COEF_W-1:0] cfg_ffe_init,
     output wire [       `SEC_FILT_SHIFT_W-1:0] cfg_filt_shift,
     output wire [              `SEC_PAIRS-1:0] cfg_timing_pairs,
@@ -127,6 +128,7 @@ module sec_csr #(
   wire [31:0] reg_rd_data;
   wire        reg_rd_error;
   wire        swap_done;
+  wire        swap_claim;
   wire        irq_level;
 
   sec_csr_mm #(
@@ -155,6 +157,8 @@ module sec_csr #(
       .probe_fields           (probe_fields),
       .probe_error            (probe_error),
       .swap_pending           (swap_pending),
+      .swap_claim             (swap_claim),
+      .cfg_rate               (cfg_rate),
       .reg_wr_valid           (reg_wr_valid),
       .reg_wr_index           (reg_wr_index),
       .reg_wr_data            (reg_wr_data),
@@ -189,6 +193,7 @@ module sec_csr #(
       .swap_mark   (swap_mark),
       .swap_class  (swap_class),
       .swap_pending(swap_pending),
+      .swap_claim  (swap_claim),
       .swap_done   (swap_done),
       .cmd_start   (cmd_start),
       .cmd_halt    (cmd_halt),
@@ -265,6 +270,7 @@ module sec_csr #(
       .cfg_mse_leak     (cfg_mse_leak),
       .cfg_ffe_hold     (cfg_ffe_hold),
       .cfg_ffe_hold_en  (cfg_ffe_hold_en),
+      .cfg_hold_source  (cfg_hold_source),
       .cfg_ffe_init     (cfg_ffe_init),
       .cfg_filt_shift   (cfg_filt_shift),
       .cfg_timing_pairs (cfg_timing_pairs),

@@ -26,6 +26,8 @@ module sec_csr_cmd #(
     input wire                      enter_locked,
     input wire                      enter_refused,
     input wire                      swap_pending,
+    input wire                      swap_claim,
+    input wire                      cfg_rate,
 
     output wire        reg_wr_valid,
     output wire [ 7:0] reg_wr_index,
@@ -121,18 +123,26 @@ module sec_csr_cmd #(
   assign {cmd2_addr, cmd2_data, cmd2_be, cmd2_last, cmd2_drain, cmd2_locked,
           cmd2_refused, cmd2_is_shadow, cmd2_is_live, cmd2_is_reg, cmd2_mapped} = cmd2_payload;
 
+  // A RATE change is refused while a swap runs or was accepted in this cycle,
+  // judged here rather than at entry so that every earlier write is in
+  // cfg_rate. A beat with no lane enabled answers as if lane 0 were.
+  localparam [ADDR_W-1:0] CTRL_ADDR = `SEC_REG_CTRL;
+  wire cmd2_rate_lane = cmd2_be[0] || (cmd2_be == {BE_W{1'b0}});
+  wire rate_refused = cmd2_is_reg && (cmd2_addr[7:0] == CTRL_ADDR[7:0]) && cmd2_rate_lane &&
+      (cmd2_data[`SEC_CTRL_RATE] != cfg_rate) && swap_claim;
+
   // Write beat outcome
   wire shadow_ok = cmd2_is_shadow && cmd2_mapped && !cmd2_locked;
-  reg  beat_error;
+  reg beat_error;
 
   always @* begin
     if (cmd2_drain) beat_error = 1'b1;
-    else if (cmd2_is_reg) beat_error = reg_wr_error || cmd2_refused;
+    else if (cmd2_is_reg) beat_error = reg_wr_error || cmd2_refused || rate_refused;
     else if (cmd2_is_live) beat_error = 1'b1;
     else beat_error = !shadow_ok;
   end
 
-  assign reg_wr_valid = cmd2_valid && cmd2_is_reg && !cmd2_drain && !cmd2_refused;
+  assign reg_wr_valid = cmd2_valid && cmd2_is_reg && !cmd2_drain && !cmd2_refused && !rate_refused;
   assign reg_wr_index = cmd2_addr[7:0];
   assign reg_wr_data = cmd2_data;
   assign reg_wr_be = cmd2_be;

@@ -30,6 +30,7 @@ module sec_csr_ctl #(
     output wire       swap_mark,
     output wire [1:0] swap_class,
     output wire       swap_pending,
+    output wire       swap_claim,
     output wire       swap_done,
     output wire       cmd_start,
     output wire       cmd_halt,
@@ -211,6 +212,7 @@ module sec_csr_ctl #(
   assign swap_mark = mark_reg;
   assign swap_class = class_reg;
   assign swap_pending = pending_reg;
+  assign swap_claim = pending_reg || (accept && field_swap);
   assign swap_done = done_event;
   assign cmd_start = start_reg;
   assign cmd_halt = halt_reg;

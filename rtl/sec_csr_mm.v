@@ -36,6 +36,8 @@ module sec_csr_mm #(
     output wire [6:0] probe_fields,
     input  wire       probe_error,
     input  wire       swap_pending,
+    input  wire       swap_claim,
+    input  wire       cfg_rate,
 
     output wire        reg_wr_valid,
     output wire [ 7:0] reg_wr_index,
@@ -272,6 +274,8 @@ module sec_csr_mm #(
       .enter_locked (enter_locked),
       .enter_refused(probe_error),
       .swap_pending (swap_pending),
+      .swap_claim   (swap_claim),
+      .cfg_rate     (cfg_rate),
       .reg_wr_valid (reg_wr_valid),
       .reg_wr_index (reg_wr_index),
       .reg_wr_data  (reg_wr_data),

@@ -41,6 +41,7 @@ module sec_ffe #(
     input  wire [                          `SEC_PAIRS-1:0] upd_negative,
     input  wire [                                     4:0] upd_shift,
     input  wire                                            hold_en,
+    input  wire                                            hold_keep,
     input  wire [                         `SEC_COEF_W-1:0] hold_value,
     input  wire                                            init_en,
     input  wire [                         `SEC_COEF_W-1:0] init_value,
@@ -298,6 +299,16 @@ module sec_ffe #(
     end
   end
 
+  // Filtered-error shift, one copy per pair ahead of its 32 taps
+  (* keep = "true" *)
+  reg [`SEC_FILT_SHIFT_W-1:0] filt_shift_reg[0:PAIRS-1];
+
+  always @(posedge clk) begin
+    for (q = 0; q < PAIRS; q = q + 1) begin
+      filt_shift_reg[q] <= filt_shift;
+    end
+  end
+
   // Pairs
   genvar g;
   generate
@@ -318,10 +329,11 @@ module sec_ffe #(
           .upd_negative(upd_negative[g]),
           .upd_shift   (upd_shift),
           .hold_en     (hold_en),
+          .hold_keep   (hold_keep),
           .hold_value  (hold_value),
           .init_en     (init_en),
           .init_value  (init_value),
-          .filt_shift  (filt_shift),
+          .filt_shift  (filt_shift_reg[g]),
           .wr_en       (wr_hit && (wr_offset[TAP_W+:PAIR_W] == g)),
           .wr_tap      (wr_offset[TAP_W-1:0]),
           .wr_data     (coef_wr_data),

@@ -24,6 +24,7 @@ module sec_ffe_pair #(
     input  wire                         upd_negative,
     input  wire [                  4:0] upd_shift,
     input  wire                         hold_en,
+    input  wire                         hold_keep,
     input  wire [      `SEC_COEF_W-1:0] hold_value,
     input  wire                         init_en,
     input  wire [      `SEC_COEF_W-1:0] init_value,
@@ -195,7 +196,7 @@ module sec_ffe_pair #(
         if (init_en) begin
           live_next = (k == PRE) ? {init_value, {GUARD_W{1'b0}}} : {LIVE_W{1'b0}};
         end else if (hold_en && (k == PRE - 1)) begin
-          live_next = {hold_value, {GUARD_W{1'b0}}};
+          live_next = hold_keep ? live_reg : {hold_value, {GUARD_W{1'b0}}};
         end else if (exchange[k]) begin
           live_next = {shadow_reg, {GUARD_W{1'b0}}};
         end else if (upd_en) begin

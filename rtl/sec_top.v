@@ -100,6 +100,7 @@ module sec_top #(
   wire [                                3:0] cfg_mse_leak;
   wire [                    `SEC_COEF_W-1:0] cfg_ffe_hold;
   wire                                       cfg_ffe_hold_en;
+  wire                                       cfg_hold_source;
   wire [                    `SEC_COEF_W-1:0] cfg_ffe_init;
   wire [              `SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
   wire [                                3:0] cfg_timing_pairs;
@@ -201,6 +202,7 @@ module sec_top #(
   wire [                          PAIRS-1:0] ffe_upd_negative;
   wire [                                4:0] ffe_shift;
   wire                                       ffe_hold_en;
+  wire                                       ffe_hold_keep;
   wire                                       ffe_init;
   wire [                          PAIRS-1:0] dfe_upd_en;
   wire [                          PAIRS-1:0] dfe_upd_negative;
@@ -217,6 +219,7 @@ module sec_top #(
   wire                                       capture_done;
   wire                                       timing_lock;
   wire                                       lock_lost;
+  wire                                       timing_started;
   wire                                       ovf_timing;
 
   // Events
@@ -293,6 +296,7 @@ module sec_top #(
       .cfg_mse_leak           (cfg_mse_leak),
       .cfg_ffe_hold           (cfg_ffe_hold),
       .cfg_ffe_hold_en        (cfg_ffe_hold_en),
+      .cfg_hold_source        (cfg_hold_source),
       .cfg_ffe_init           (cfg_ffe_init),
       .cfg_filt_shift         (cfg_filt_shift),
       .cfg_timing_pairs       (cfg_timing_pairs),
@@ -478,6 +482,7 @@ module sec_top #(
       .upd_negative (ffe_upd_negative),
       .upd_shift    (ffe_shift),
       .hold_en      (ffe_hold_en),
+      .hold_keep    (ffe_hold_keep),
       .hold_value   (cfg_ffe_hold),
       .init_en      (ffe_init),
       .init_value   (cfg_ffe_init),
@@ -614,6 +619,8 @@ module sec_top #(
       .cfg_filtered     (cfg_filtered),
       .cfg_master       (cfg_master),
       .cfg_ffe_hold_en  (cfg_ffe_hold_en),
+      .cfg_hold_source  (cfg_hold_source),
+      .timing_started   (timing_started),
       .cfg_clip_holdoff (cfg_clip_holdoff),
       .cfg_step         (cfg_step),
       .swap_pending     (swap_pending),
@@ -654,6 +661,7 @@ module sec_top #(
       .ffe_upd_negative (ffe_upd_negative),
       .ffe_shift        (ffe_shift),
       .ffe_hold_en      (ffe_hold_en),
+      .ffe_hold_keep    (ffe_hold_keep),
       .ffe_init         (ffe_init),
       .dfe_upd_en       (dfe_upd_en),
       .dfe_upd_negative (dfe_upd_negative),
@@ -708,6 +716,7 @@ module sec_top #(
       .phase_code      (phase_code),
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
+      .timing_started  (timing_started),
       .ovf_timing      (ovf_timing)
   );
 

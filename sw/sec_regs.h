@@ -253,9 +253,11 @@
 #define SEC_MSE_CFG_RESET               0x0000000Au
 #define SEC_FFE_HOLD_VALUE_SHIFT        0
 #define SEC_FFE_HOLD_VALUE_MASK         0x0003FFFFu
+#define SEC_FFE_HOLD_SOURCE_SHIFT       30
+#define SEC_FFE_HOLD_SOURCE_MASK        0x40000000u
 #define SEC_FFE_HOLD_ENABLE_SHIFT       31
 #define SEC_FFE_HOLD_ENABLE_MASK        0x80000000u
-#define SEC_FFE_HOLD_RESET              0x80000000u
+#define SEC_FFE_HOLD_RESET              0xC0000000u
 #define SEC_FFE_INIT_VALUE_SHIFT        0
 #define SEC_FFE_INIT_VALUE_MASK         0x0003FFFFu
 #define SEC_FFE_INIT_RESET              0x00001400u

@@ -13,6 +13,7 @@ module sec_ffe_chk #(
     input logic [                          `SEC_PAIRS-1:0] upd_en,
     input logic [                                     4:0] upd_shift,
     input logic                                            hold_en,
+    input logic                                            hold_keep,
     input logic [                         `SEC_COEF_W-1:0] hold_value,
     input logic                                            init_en,
     input logic [                         `SEC_COEF_W-1:0] init_value,
@@ -57,6 +58,7 @@ module sec_ffe_chk #(
   logic [PAIRS*STRIDE*Q_W-1:0] init_q;
   logic [`SEC_COEF_W-1:0] init_value_reg;
   logic [`SEC_COEF_W-1:0] hold_value_reg;
+  logic [`SEC_FILT_SHIFT_W-1:0] filt_shift_reg;
   logic [Q_W-1:0] hold_copy;
   logic [PAIRS*STRIDE*Q_W-1:0] pad_mask;
   logic [PAIRS*Q_W-1:0] hold_q;
@@ -71,15 +73,17 @@ module sec_ffe_chk #(
   always_ff @(posedge clk) begin
     init_value_reg <= init_value;
     hold_value_reg <= hold_value;
+    filt_shift_reg <= filt_shift;
   end
 
-  assign hold_copy = filt_copy(hold_value_reg, filt_shift);
+  // The taps see the shift one cycle late
+  assign hold_copy = filt_copy(hold_value_reg, filt_shift_reg);
 
   always_comb begin
     init_q   = '0;
     pad_mask = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      init_q[Q_W*(STRIDE*p+PRE)+:Q_W] = filt_copy(init_value_reg, filt_shift);
+      init_q[Q_W*(STRIDE*p+PRE)+:Q_W] = filt_copy(init_value_reg, filt_shift_reg);
       for (int k = TAPS; k < STRIDE; k++) pad_mask[Q_W*(STRIDE*p+k)+:Q_W] = '1;
     end
   end
@@ -128,10 +132,19 @@ module sec_ffe_chk #(
   else $error("live FFE not at FFE_INIT after init_en");
 
   a_hold_live :
-  assert property (@(posedge clk) disable iff (reset) (hold_en && !init_en) |=> ##1 (hold_q == {PAIRS{$past(
+  assert property (@(posedge clk) disable iff (reset) (hold_en && !hold_keep && !init_en) |=> ##1 (hold_q == {PAIRS{$past(
       hold_copy
   )}}))
   else $error("first precursor not at the hold value after hold_en");
+
+  a_hold_keep :
+  assert property (@(posedge clk) disable iff (reset) ((ready_count >= 3'd2) && hold_en && hold_keep &&
+      !init_en && (filt_shift == $past(
+      filt_shift
+  ))) |=> ##1 (hold_q == $past(
+      hold_q
+  )))
+  else $error("first precursor moved while its live value is held");
 
   a_live_q_pad :
   assert property (@(posedge clk) disable iff (reset) (live_q & pad_mask) == '0)
@@ -182,6 +195,7 @@ bind sec_ffe sec_ffe_chk #(
     .upd_en       (upd_en),
     .upd_shift    (upd_shift),
     .hold_en      (hold_en),
+    .hold_keep    (hold_keep),
     .hold_value   (hold_value),
     .init_en      (init_en),
     .init_value   (init_value),
