@@ -106,9 +106,17 @@ module sec_slicer_chk #(
     else if (ffe_valid && valid_last == 2'b10) cadence_held <= 1'b1;
   end
 
+  // A beat off the cadence at a steady 200 MBd is allowed and processed, so
+  // two decisions in a row are only required to come from two FFE beats in a row
   a_cadence :
   assert property (@(posedge clk) disable iff (reset)
-      cfg_rate && rate_steady && cadence_held && ffe_valid |=> !ffe_valid);
+      cfg_rate && rate_steady && cadence_held && dec_valid && $past(
+      dec_valid
+  ) |-> $past(
+      ffe_valid, DEC_DELAY
+  ) && $past(
+      ffe_valid, DEC_DELAY + 1
+  ));
 
   // Wavefront: the delayed mark lands on an FFE beat, and nothing else
   // touches the banks while the front runs

@@ -64,11 +64,17 @@ module sec_txhist_chk #(
     else if (txh_valid && txh_last == 2'b10) cadence_held <= 1'b1;
   end
 
+  // An off-cadence beat at 200 MBd is allowed, so two history beats in a row
+  // are only required to follow two symbol beats in a row
   a_txh_half_rate :
   assert property (@(posedge clk) disable iff (reset)
-      cfg_rate && rate_steady && cadence_held && $past(
+      cfg_rate && rate_steady && cadence_held && txh_valid && $past(
       txh_valid
-  ) |-> !txh_valid);
+  ) |-> $past(
+      beat, 2
+  ) && $past(
+      beat, 3
+  ));
 
   // The plain build has no precoder window and sends an odd level or zero
   if (THP == 0) begin : g_plain
