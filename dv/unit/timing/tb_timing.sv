@@ -35,6 +35,7 @@ module tb_timing;
   wire                        timing_lock;
   wire                        lock_lost;
   wire                        ovf_timing;
+  wire                        timing_started;
 
   sec_timing #(
       .THP(THP)
@@ -54,6 +55,7 @@ module tb_timing;
       .phase_code      (phase_code),
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
+      .timing_started  (timing_started),
       .ovf_timing      (ovf_timing)
   );
 
@@ -63,10 +65,10 @@ module tb_timing;
   string  truth;
 
   task automatic trace_cycle;
-    $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s", reset,
-              slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift, cfg_ki_shift,
-              cfg_phase_master, cfg_lock_window, slc_decision, dec_level, phase_code, timing_lock,
-              lock_lost, ovf_timing, truth);
+    $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
+              reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift,
+              cfg_ki_shift, cfg_phase_master, cfg_lock_window, slc_decision, dec_level, phase_code,
+              timing_lock, lock_lost, ovf_timing, timing_started, truth);
   endtask
 
   // Replay of a generated case

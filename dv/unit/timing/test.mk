@@ -10,7 +10,8 @@ TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 m
                  integral_400 integral_200 restart_400 restart_200
 TIMING_THP    := unit_400 unit_200 sat_400
 TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200
-TIMING_SPIN   := spin_400 spin_200 slip_400
+TIMING_SPIN   := spin_400 spin_200 slip_400 spin_2500_400 spin_2500_200 spin_5000_400 \
+                 spin_5000_200
 
 TESTS += timing_lint timing_ref $(addprefix timing_,$(TIMING_CASES)) \
          $(addprefix timing_thp_,$(TIMING_THP)) $(addprefix timing_,$(TIMING_CLOSED)) \
@@ -103,6 +104,13 @@ endef
 $(eval $(call TIMING_SPIN_TEST,spin_400,91,+rate=0 +ppm=1500 +offset=20 +cycles=40000,--min slewing=10000))
 $(eval $(call TIMING_SPIN_TEST,spin_200,96,+rate=1 +ppm=2000 +offset=-20 +cycles=80000,--min slewing=20000))
 $(eval $(call TIMING_SPIN_TEST,slip_400,92,+rate=0 +ppm=2000 +offset=20 +cycles=40000,--min outside=2000))
+
+# Faster than the loop can follow: the sampling instant sweeps across the
+# symbol, and the closed eye on the way keeps restarting the wait
+$(eval $(call TIMING_SPIN_TEST,spin_2500_400,93,+rate=0 +ppm=2500 +offset=20 +cycles=60000,--min closed_track=100))
+$(eval $(call TIMING_SPIN_TEST,spin_2500_200,94,+rate=1 +ppm=-2500 +offset=-20 +cycles=120000,--min closed_track=100))
+$(eval $(call TIMING_SPIN_TEST,spin_5000_400,95,+rate=0 +ppm=-5000 +offset=40 +cycles=60000,--min closed_track=100))
+$(eval $(call TIMING_SPIN_TEST,spin_5000_200,97,+rate=1 +ppm=5000 +offset=0 +cycles=120000,--min closed_track=100))
 
 # From an unknown power-up state, in Icarus because Verilator has no unknown values
 IVERILOG ?= iverilog

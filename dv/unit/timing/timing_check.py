@@ -29,10 +29,10 @@ def read_trace(path):
                 continue
             if words[0] == "E":
                 return header, rows, True
-            if words[0] != "T" or len(words) != 17:
+            if words[0] != "T" or len(words) != 18:
                 raise SystemExit(f"{path}: bad trace line: {line.strip()}")
-            values = [int(w, 16) for w in words[1:16]]
-            rows.append((values, None if words[16] == "-" else int(words[16])))
+            values = [int(w, 16) for w in words[1:17]]
+            rows.append((values, None if words[17] == "-" else int(words[17])))
     return header, rows, False
 
 
@@ -42,7 +42,7 @@ def compare(header, rows, limit=20):
     outputs = []
     for cycle, (values, _) in enumerate(rows):
         (reset, valid, state, master, pairs, kp, ki, code, window, decision, level,
-         phase, lock, lost, ovf) = values
+         phase, lock, lost, ovf, started) = values
         inputs = Inputs(reset=reset, master=master, pairs=pairs, kp=kp, ki=ki, code=code,
                         window=window, state=state, slc_valid=valid, decision=decision,
                         level=level)
@@ -50,12 +50,13 @@ def compare(header, rows, limit=20):
             expect = ref.step(inputs)
         except UndefinedDetector as error:
             raise SystemExit(f"FAIL: stimulus error, {error}")
-        got = (phase, lock, lost, ovf)
-        want = (expect.phase_code, expect.lock, expect.lost, expect.ovf)
+        got = (phase, lock, lost, ovf, started)
+        want = (expect.phase_code, expect.lock, expect.lost, expect.ovf, expect.started)
         outputs.append(got)
         if got != want and len(errors) < limit:
-            errors.append(f"cycle {cycle}: phase_code {phase} lock {lock} lost {lost} ovf {ovf}, "
-                          f"expected {want[0]} {want[1]} {want[2]} {want[3]}")
+            errors.append(f"cycle {cycle}: phase_code {phase} lock {lock} lost {lost} ovf {ovf} "
+                          f"started {started}, expected {want[0]} {want[1]} {want[2]} {want[3]} "
+                          f"{want[4]}")
         elif got != want:
             errors.append(None)
     return ref.stats, errors, outputs

@@ -80,6 +80,7 @@ class Outputs:
     lock: int
     lost: int
     ovf: int
+    started: int
 
 
 class UndefinedDetector(Exception):
@@ -97,8 +98,9 @@ class TimingRef:
         self.cycle = 0
         self.clear_all()
         self.phase = 0
-        self.stats = {"taken": 0, "closed": 0, "lock_rise": 0, "lost": 0, "ovf": 0, "wrap": 0,
-                      "master_load": 0, "undefined": 0, "slewing": 0, "outside": 0}
+        self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
+                      "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
+                      "outside": 0, "started": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -108,9 +110,10 @@ class TimingRef:
         self.lock = 0
         self.lost = 0
         self.ovf = 0
+        self.started = 0
 
     def outputs(self):
-        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf)
+        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.started)
 
     # Detector
     def _beat_terms(self, inputs, level):
@@ -169,9 +172,12 @@ class TimingRef:
         self.beats = [b for b in self.beats if self.cycle - b["cycle"] < U_DELAY]
 
         run = not inputs.master and inputs.state in (EQUALIZE, TRACK)
-        gated = inputs.state == EQUALIZE and bool(arriving) and not arriving[0]["open"]
+        # A closed eye is not taken in EQUALIZE, and restarts the lock wait in both states
+        closed = run and bool(arriving) and not arriving[0]["open"]
+        gated = inputs.state == EQUALIZE and closed
         take = run and bool(arriving) and not gated
         self.stats["closed"] += int(run and gated)
+        self.stats["closed_track"] += int(closed and not gated)
 
         # Lock, judged on the registers of this cycle
         high = 2 * inputs.window if self.lock else inputs.window
@@ -203,6 +209,10 @@ class TimingRef:
             self.stats["taken"] += 1
             if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
                 self.stats["wrap"] += 1
+        if closed:
+            count = 0
+        started = int(run and (self.started or take))
+        self.stats["started"] += int(started and not self.started)
         if inputs.master:
             phase = inputs.code << FRAC_W
             self.stats["master_load"] += 1
@@ -213,5 +223,6 @@ class TimingRef:
         self.phase, self.integrator, self.term = phase, integrator, term
         self.average, self.count, self.ovf = average, count, ovf
         self.lock, self.lost = lock_next, lost_next
+        self.started = started
         self.cycle += 1
         return out
