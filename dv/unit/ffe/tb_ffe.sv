@@ -48,10 +48,12 @@ module tb_ffe #(
   logic [PAIRS-1:0] upd_negative;
   logic [4:0] upd_shift;
   logic hold_en;
+  logic hold_keep;
   logic [17:0] hold_value;
   logic init_en;
   logic [17:0] init_value;
   logic [`SEC_FILT_SHIFT_W-1:0] filt_shift;
+  logic [`SEC_FILT_SHIFT_W-1:0] filt_shift_before;
   logic [17:0] coef_rd_data;
   logic res_valid;
   logic [PAIRS*`SEC_RES_W-1:0] res_data;
@@ -86,6 +88,7 @@ module tb_ffe #(
       .upd_negative (upd_negative),
       .upd_shift    (upd_shift),
       .hold_en      (hold_en),
+      .hold_keep    (hold_keep),
       .hold_value   (hold_value),
       .init_en      (init_en),
       .init_value   (init_value),
@@ -143,6 +146,7 @@ module tb_ffe #(
   int init_holds;
   int init_updates;
   int hold_exchanges;
+  int keep_updates;
   int zero_steps;
   int clamped_steps;
   int saturating_inits;
@@ -439,6 +443,7 @@ module tb_ffe #(
   int hold_start[$];
   int hold_stop[$];
   longint hold_val[$];
+  bit hold_keeps[$];
 
   task automatic drive(int c);
     int j;
@@ -517,10 +522,12 @@ module tb_ffe #(
     filt_shift = `SEC_FILT_SHIFT_W'(pick_filt_shift());
 
     hold_en = 1'b0;
+    hold_keep = $urandom();
     hold_value = $urandom();
     foreach (hold_start[i]) begin
       if (c >= hold_start[i] && c < hold_stop[i]) begin
         hold_en = 1'b1;
+        hold_keep = hold_keeps[i];
         hold_value = hold_val[i][17:0];
       end
     end
@@ -652,13 +659,14 @@ module tb_ffe #(
     return 0;
   endfunction
 
-  // Copies of the live values held in cycle c, due on live_q in c + 1
+  // Copies of the live values held in cycle c, due on live_q in c + 1, with
+  // the shift of cycle c - 1
   task automatic expect_copies(int c);
     for (int p = 0; p < PAIRS; p++) begin
       for (int k = 0; k < STRIDE; k++) begin
         copy_known[p][k] = (k >= TAPS) || live_known[p][k];
         copy_expect[p][k] = (k < TAPS) ?
-            filt_copy(live_ref[p][k] >>> GUARD, filt_shift, live_known[p][k]) : 0;
+            filt_copy(live_ref[p][k] >>> GUARD, filt_shift_before, live_known[p][k]) : 0;
       end
     end
     copy_due = 1;
@@ -731,8 +739,11 @@ module tb_ffe #(
           live_ref[p][k]   = (k == PRE) ? (sext(init_value, 18) <<< GUARD) : 0;
           live_known[p][k] = 1;
         end else if (hold_en && k == PRE - 1) begin
-          live_ref[p][k]   = sext(hold_value, 18) <<< GUARD;
-          live_known[p][k] = 1;
+          // A kept tap stays as it is, guard bits included
+          if (!hold_keep) begin
+            live_ref[p][k]   = sext(hold_value, 18) <<< GUARD;
+            live_known[p][k] = 1;
+          end else if (upd) keep_updates++;
         end else if (exchange[k]) begin
           live_ref[p][k]   = shadow_ref[p][k] <<< GUARD;
           live_known[p][k] = shadow_known[p][k];
@@ -807,6 +818,9 @@ module tb_ffe #(
       void'(rq_addr.pop_front());
       void'(rq_bank.pop_front());
     end
+
+    // The taps take the shift through a register
+    filt_shift_before = filt_shift;
   endtask
 
   initial begin
@@ -922,10 +936,12 @@ module tb_ffe #(
         hold_start.push_back(a);
         hold_stop.push_back(a + $urandom_range(20, 150));
         hold_val.push_back(rnd_coef());
+        hold_keeps.push_back(w % 2);
       end
       hold_start.push_back(exchange_cycle(m2, PRE - 1) - $urandom_range(0, 10));
       hold_stop.push_back(exchange_cycle(m2, PRE - 1) + $urandom_range(1, 10));
       hold_val.push_back(rnd_coef());
+      hold_keeps.push_back($urandom_range(0, 1));
 
       // Inits next to the exchanges, at hold edges and with updates
       plan_inits_at_exchange(m2, 5);
@@ -968,8 +984,8 @@ module tb_ffe #(
              upd_sats);
     $display("inits %0d: with an exchange %0d, a hold %0d, an update %0d, a saturation %0d", inits,
              init_exchanges, init_holds, init_updates, saturating_inits);
-    $display("steps used: zero %0d, clamped %0d; holds on an exchange %0d", zero_steps,
-             clamped_steps, hold_exchanges);
+    $display("steps used: zero %0d, clamped %0d; holds on an exchange %0d, kept over an update %0d",
+             zero_steps, clamped_steps, hold_exchanges, keep_updates);
 
     for (int i = 0; i < 5; i++)
     $display(
@@ -993,6 +1009,7 @@ module tb_ffe #(
     if (adapt && (init_holds == 0 || init_updates == 0 || saturating_inits == 0 ||
                   hold_exchanges == 0))
       fail("no init met a hold and an update, or no hold met an exchange");
+    if (adapt && keep_updates == 0) fail("no kept first precursor met an update");
     if (adapt && (zero_steps == 0 || clamped_steps == 0 || upd_sats == 0))
       fail("no zero, clamped or saturating update step was used");
     if (errors == 0) begin
