@@ -174,3 +174,70 @@
     ref_swap(2'd1);
     model_capture = 1'b0;
   endtask
+
+  // CTRL.RATE changes refused around a swap
+  task automatic case_rate_swap();
+    int ctrl_id;
+    int swap_id;
+    int filler_id;
+    logic [31:0] ctrl_now;
+    logic [1:0] resp;
+    longint unsigned ctrl_w;
+    longint unsigned swap_w;
+    bit refused;
+
+    stream_on = 1'b1;
+    wait_cycles(20);
+
+    // While a swap runs only a write that keeps RATE is taken
+    clear_records();
+    u_bfm.issue_write(ADDR_W'(REG_CMD), CMD_SWAP | 32'h10, 4'hF, swap_id);
+    expect_response(swap_id, OKAY, "SWAP");
+    ref_swap_pending = 1'b1;
+    ctrl_now = ref_rw[REG_CTRL];
+    write_raw(REG_CTRL, ctrl_now ^ 32'h11, resp);
+    if (resp !== SLVERR) fail("RATE change during a swap answered OKAY");
+    expect_read(REG_CTRL, "CTRL after a refused RATE change");
+    if (cfg_rate !== ctrl_now[0] || cfg_freeze !== ctrl_now[4]) fail("refused CTRL write changed a field");
+    expect_write(REG_CTRL, ctrl_now ^ 32'h10, 4'hF, "FREEZE during a swap");
+    expect_write(REG_CTRL, ctrl_now ^ 32'h01, 4'hE, "RATE in a disabled lane during a swap");
+    write_raw(REG_CTRL, ref_rw[REG_CTRL] ^ 32'h01, resp);
+    if (resp !== SLVERR) fail("RATE change with no lane enabled during a swap answered OKAY");
+    expect_write(REG_CTRL, ctrl_now, 4'hF, "CTRL back during a swap");
+    expect_read(REG_CTRL, "CTRL during a swap");
+    wait_swap_end();
+    ref_swap_pending = 1'b0;
+    ref_swap(2'd1);
+    expect_write(REG_CTRL, ctrl_now ^ 32'h01, 4'hF, "RATE change after the swap");
+    if (cfg_rate === ctrl_now[0]) fail("RATE change after the swap not taken");
+    expect_write(REG_CTRL, ctrl_now, 4'hF, "RATE back");
+
+    // A SWAP taken right behind a RATE change refuses it when the swap is
+    // pending in the cycle before the write takes effect or in that cycle
+    for (int gap = 1; gap <= 4; gap++) begin
+      clear_records();
+      ctrl_now = ref_rw[REG_CTRL];
+      u_bfm.issue_write(ADDR_W'(REG_CTRL), ctrl_now ^ 32'h01, 4'hF, ctrl_id);
+      for (int slot = 1; slot < gap; slot++) begin
+        void'(ref_write(`SEC_REG_CAPTURE_CFG, 32'(slot), 4'hF));
+        u_bfm.issue_write(ADDR_W'(`SEC_REG_CAPTURE_CFG), 32'(slot), 4'hF, filler_id);
+      end
+      u_bfm.issue_write(ADDR_W'(REG_CMD), CMD_SWAP | 32'h10, 4'hF, swap_id);
+      u_bfm.wait_done(swap_id);
+      ctrl_w = u_bfm.taken_cycle[ctrl_id];
+      swap_w = u_bfm.taken_cycle[swap_id];
+      if (swap_w - ctrl_w != longint'(gap))
+        fail($sformatf("CTRL and SWAP taken in cycles %0d and %0d, wanted %0d apart", ctrl_w, swap_w,
+                       gap));
+      refused = (swap_w + 1 <= ctrl_w + 3);
+      expect_response(swap_id, OKAY, $sformatf("SWAP %0d cycles after a RATE change", gap));
+      expect_response(ctrl_id, refused ? SLVERR : OKAY,
+                      $sformatf("RATE change %0d cycles ahead of a SWAP", gap));
+      if (!refused) void'(ref_write(REG_CTRL, ctrl_now ^ 32'h01, 4'hF));
+      expect_read(REG_CTRL, $sformatf("CTRL with a SWAP %0d cycles later", gap));
+      wait_swap_end();
+      ref_swap(2'd1);
+      expect_write(REG_CTRL, ctrl_now, 4'hF, "RATE back");
+    end
+    stream_on = 1'b0;
+  endtask

@@ -29,7 +29,8 @@
     if (cfg_mse_eq !== ref_rw['h044][23:0] || cfg_mse_div !== ref_rw['h045][23:0] ||
         cfg_div_count !== ref_rw['h046][19:0] || cfg_mse_leak !== ref_rw['h047][3:0])
       fail("MSE outputs");
-    if (cfg_ffe_hold !== ref_rw['h048][17:0] || cfg_ffe_hold_en !== ref_rw['h048][31])
+    if (cfg_ffe_hold !== ref_rw['h048][17:0] || cfg_ffe_hold_en !== ref_rw['h048][31] ||
+        cfg_hold_source !== ref_rw['h048][30])
       fail("FFE_HOLD outputs");
     if (cfg_ffe_init !== ref_rw['h049][17:0] || cfg_filt_shift !== ref_rw['h04A][3:0])
       fail("FFE_INIT and FILT_CFG outputs");
@@ -775,6 +776,7 @@
       "csr_mixed": case_mixed();
       "csr_status": case_status();
       "csr_back_to_back": case_back_to_back();
+      "csr_rate_swap": case_rate_swap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

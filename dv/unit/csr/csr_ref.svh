@@ -41,7 +41,7 @@
       'h043: return 32'h1F;
       'h044, 'h045: return 32'hFFFFFF;
       'h047: return 32'hF;
-      'h048: return {1'b1, 13'd0, 18'h3FFFF};
+      'h048: return {2'b11, 12'd0, 18'h3FFFF};
       'h049: return 32'h3FFFF;
       'h04A: return 32'hF;
       'h050: return {11'd0, 5'h1F, 3'd0, 5'h1F, 4'd0, 4'hF};
@@ -91,7 +91,7 @@
       'h045: return `SEC_MSE_DIV_RESET;
       'h046: return `SEC_DIV_COUNT_RESET;
       'h047: return `SEC_MSE_CFG_RESET;
-      'h048: return 32'h8000_0000;
+      'h048: return 32'hC000_0000;
       'h049: return `SEC_FFE_INIT_RESET;
       'h04A: return `SEC_FILT_CFG_RESET;
       'h050: return {16'h0010, 8'h08, 8'h0F};
@@ -179,6 +179,10 @@
     if (address < 'h100) begin
       case (ref_kind(address))
         KIND_RW: begin
+          // A RATE change is refused while a swap runs, lane 0 or no lane enabled
+          if (address == 'h004 && ref_swap_pending && (be[0] || be == 4'd0) &&
+              data[0] != ref_rw['h004][0])
+            return SLVERR;
           ref_rw[address] = ((ref_rw[address] & ~lanes) | (data & lanes)) & ref_mask(address);
           return OKAY;
         end

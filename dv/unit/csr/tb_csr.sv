@@ -157,6 +157,7 @@ module tb_csr #(
   logic [3:0] cfg_mse_leak;
   logic [17:0] cfg_ffe_hold;
   logic cfg_ffe_hold_en;
+  logic cfg_hold_source;
   logic [17:0] cfg_ffe_init;
   logic [`SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
   logic [3:0] cfg_timing_pairs;
@@ -229,6 +230,7 @@ module tb_csr #(
       .cfg_mse_leak           (cfg_mse_leak),
       .cfg_ffe_hold           (cfg_ffe_hold),
       .cfg_ffe_hold_en        (cfg_ffe_hold_en),
+      .cfg_hold_source        (cfg_hold_source),
       .cfg_ffe_init           (cfg_ffe_init),
       .cfg_filt_shift         (cfg_filt_shift),
       .cfg_timing_pairs       (cfg_timing_pairs),
