@@ -344,6 +344,23 @@ def case_diverge(bench):
     bench.fixed["err"] = [129, -129]
     bench.run_until(lambda s: s.diverge, 2000, "divergence at the edge")
     bench.run(40)
+
+    # MSE_EQ_THRESH above MSE_DIV_THRESH breaks the register rule: an average
+    # between the two passes EQUALIZE, carries into TRACK and diverges after
+    # DIV_COUNT decisions there
+    per_beat = 2 if bench.cfg.rate else 1
+    bench.set(mse_leak=0, mse_eq=2000, mse_div=1000, div_count=50, auto_retrain=0, master=0)
+    bench.fixed = {"raw": [3000], "res": [1], "err": [40, -40]}
+    bench.start()
+    bench.run(2)
+    bench.run_to_state(TRACK)
+    entered = bench.cycle
+    bench.run_until(lambda s: s.diverge, 2000, "divergence carried over from EQUALIZE")
+    waited = (bench.cycle - entered) // per_beat
+    if not 49 <= waited <= 50 + 20:
+        raise SystemExit(f"case generation: carried-over divergence after {waited} symbols")
+    bench.run(40)
+    bench.set(mse_eq=0x400, mse_div=0x4000, div_count=40, mse_leak=4)
     bench.need("TRACK:diverge", "TRACK>INIT", "TRACK>IDLE", "diverge")
 
 
