@@ -19,6 +19,7 @@ bit ref_running;
 int n_reset_landings;
 int ref_prev_ffe_shift;
 bit ref_prev_hold;
+bit ref_prev_keep;
 
 // FILT_CFG.SHIFT by cycle, drawn the first time a cycle is asked for
 int filt_shift_of[longint];
@@ -90,7 +91,7 @@ longint ovf_fext_due[$];
 // Coverage of the stimulus
 int n_echo_writes, n_next_writes, n_fext_writes, n_ffe_updates, n_dfe_updates;
 int n_source_residual, n_source_filtered, n_source_plain;
-int n_sat_cancel, n_sat_fext, n_init_writes, n_init_pulses, n_holds;
+int n_sat_cancel, n_sat_fext, n_init_writes, n_init_pulses, n_holds, n_keeps;
 int n_frozen_clip, n_frozen_freeze, n_frozen_swap, n_frozen_drain, n_diag_dropped;
 
 // Arithmetic
@@ -142,7 +143,7 @@ endfunction
 
 function automatic bit hold_condition();
   return (cur_state == `SEC_ST_EQUALIZE || cur_state == `SEC_ST_TRACK) && !cur_master &&
-      cur_hold_en;
+      cur_hold_en && (!cur_hold_source || cur_started);
 endfunction
 
 // Ring slots
@@ -500,6 +501,8 @@ task automatic ref_compare(longint t, bit landing_only = 0);
     fail($sformatf("ffe_shift %0d, expected %0d", dut_ffe_shift, ref_prev_ffe_shift));
   if (dut_ffe_hold !== ref_prev_hold)
     fail($sformatf("ffe_hold_en %0b, expected %0b", dut_ffe_hold, ref_prev_hold));
+  if (dut_ffe_keep !== ref_prev_keep)
+    fail($sformatf("ffe_hold_keep %0b, expected %0b", dut_ffe_keep, ref_prev_keep));
   if (dut_ffe_init !== (init_group == 0) || dut_dfe_init !== (init_group == 0))
     fail($sformatf(
          "ffe_init %0b dfe_init %0b, expected %0b", dut_ffe_init, dut_dfe_init, init_group == 0));
@@ -515,6 +518,7 @@ task automatic ref_compare(longint t, bit landing_only = 0);
     end
   end else begin
     if (ref_prev_hold) n_holds++;
+    if (ref_prev_hold && ref_prev_keep) n_keeps++;
     for (int p = 0; p < PAIRS; p++) begin
       int m = ring[index].fb_decision;
       if (ring[index].fb_update && ring[index].ffe_en[p]) begin
@@ -526,7 +530,7 @@ task automatic ref_compare(longint t, bit landing_only = 0);
               int'(sat_live(longint'(ref_ffe[p][k]) + (ring[index].ffe_neg[p] ? -delta : delta)));
         end
       end
-      if (ref_prev_hold) ref_ffe[p][FFE_PRE-1] = hold_value << 6;
+      if (ref_prev_hold && !ref_prev_keep) ref_ffe[p][FFE_PRE-1] = hold_value << 6;
       if (ring[index].fb_update && ring[index].dfe_en[p]) begin
         n_dfe_updates++;
         for (int k = 1; k <= DFE_TAPS; k++) begin
@@ -558,6 +562,7 @@ task automatic ref_end_cycle(longint t);
   if (cur_init_start) ref_init_cycle = t;
   ref_prev_ffe_shift = class_shift(CLASS_FFE);
   ref_prev_hold = hold_condition();
+  ref_prev_keep = cur_hold_source;
   ref_prev_valid = 1;
 endtask
 
@@ -573,6 +578,7 @@ task automatic ref_cycle(longint t);
     ref_reset_state();
     ref_prev_ffe_shift = class_shift(CLASS_FFE);
     ref_prev_hold = 0;
+    ref_prev_keep = 0;
     ref_prev_valid = 1;
     return;
   end

@@ -136,6 +136,8 @@ task automatic stim_start();
   nxt_filtered = closed_loop ? filtered_loop : 1;
   nxt_master = closed_loop;
   nxt_hold_en = !closed_loop;
+  nxt_hold_source = 0;
+  nxt_started = 0;
   nxt_holdoff = 16'd24;
   nxt_swap = 0;
   nxt_drain = 0;
@@ -270,6 +272,8 @@ task automatic controls_cycle();
   if (chance(700)) nxt_filtered = !nxt_filtered;
   if (chance(250)) nxt_master = !nxt_master;
   if (chance(500)) nxt_hold_en = !nxt_hold_en;
+  if (chance(500)) nxt_hold_source = !nxt_hold_source;
+  if (chance(300)) nxt_started = !nxt_started;
   if (chance(300)) nxt_holdoff = 16'(chance(100000) ? pick(49, 300) : pick(0, 48));
   if (chance(700)) begin
     int word = pick(0, `SEC_STEP_REGS - 1);
@@ -287,12 +291,15 @@ endtask
 
 // Before a cut that a reset follows, every class adapts in TRACK, so
 // that updates are still in flight when the reset comes. Open-loop runs
-// also hold the first precursor there as a slave, so every seed has a hold.
+// also hold the first precursor there as a slave, so every seed has a hold,
+// keeping the live value once the loop has started.
 task automatic ending_cycle();
   nxt_init_start = 0;
   if (!closed_loop) begin
     nxt_master  = 1'b0;
     nxt_hold_en = 1'b1;
+    nxt_hold_source = 1'b1;
+    nxt_started = 1'b1;
   end
   if (nxt_state != `SEC_ST_TRACK) begin
     enter(`SEC_ST_TRACK, 1000);

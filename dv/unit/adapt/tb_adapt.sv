@@ -86,6 +86,8 @@ module tb_adapt #(
   logic cur_filtered, nxt_filtered;
   logic cur_master, nxt_master;
   logic cur_hold_en, nxt_hold_en;
+  logic cur_hold_source, nxt_hold_source;
+  logic cur_started, nxt_started;
   logic [15:0] cur_holdoff, nxt_holdoff;
   logic [`SEC_STEP_REGS*32-1:0] cur_step, nxt_step;
   logic cur_swap, nxt_swap;
@@ -125,6 +127,7 @@ module tb_adapt #(
   logic [PAIRS-1:0] dut_ffe_en, dut_ffe_neg, dut_dfe_en, dut_dfe_neg;
   logic [4:0] dut_ffe_shift, dut_dfe_shift;
   logic dut_ffe_hold, dut_ffe_init, dut_dfe_init, dut_thp_init;
+  logic dut_ffe_keep;
   logic dut_cap_valid;
   logic [31:0] dut_cap_index;
   logic dut_ovf_cancel, dut_ovf_fext, dut_frozen;
@@ -145,6 +148,8 @@ module tb_adapt #(
       .cfg_filtered     (cur_filtered),
       .cfg_master       (cur_master),
       .cfg_ffe_hold_en  (cur_hold_en),
+      .cfg_hold_source  (cur_hold_source),
+      .timing_started   (cur_started),
       .cfg_clip_holdoff (cur_holdoff),
       .cfg_step         (cur_step),
       .swap_pending     (cur_swap),
@@ -185,6 +190,7 @@ module tb_adapt #(
       .ffe_upd_negative (dut_ffe_neg),
       .ffe_shift        (dut_ffe_shift),
       .ffe_hold_en      (dut_ffe_hold),
+      .ffe_hold_keep    (dut_ffe_keep),
       .ffe_init         (dut_ffe_init),
       .dfe_upd_en       (dut_dfe_en),
       .dfe_upd_negative (dut_dfe_neg),
@@ -349,7 +355,7 @@ module tb_adapt #(
             ffe_mem[p][k] = int'(saturate(longint'(ffe_mem[p][k]) +
                                           (dut_ffe_neg[p] ? -delta : delta), LIVE_MIN, LIVE_MAX));
           end
-        if (dut_ffe_hold) ffe_mem[p][FFE_PRE-1] = hold_value << 6;
+        if (dut_ffe_hold && !dut_ffe_keep) ffe_mem[p][FFE_PRE-1] = hold_value << 6;
       end
     end
 
@@ -375,6 +381,8 @@ module tb_adapt #(
     cur_filtered   <= nxt_filtered;
     cur_master     <= nxt_master;
     cur_hold_en    <= nxt_hold_en;
+    cur_hold_source <= nxt_hold_source;
+    cur_started    <= nxt_started;
     cur_holdoff    <= nxt_holdoff;
     cur_step       <= nxt_step;
     cur_swap       <= nxt_swap;
@@ -486,6 +494,8 @@ module tb_adapt #(
       require(n_sat_fext, "a saturated FEXT write");
       require(n_init_writes, "an INIT write");
       require(n_holds, "an FFE hold");
+      require(n_keeps, "an FFE hold of the live value");
+      require(n_holds - n_keeps, "an FFE hold of FFE_HOLD.VALUE");
       require(n_frozen_clip, "a decision frozen by a clip");
       require(n_frozen_freeze, "a decision frozen by CTRL.FREEZE");
       require(n_frozen_swap, "a decision frozen by a swap");
