@@ -123,7 +123,10 @@ module sec_avmm_master_bfm #(
             $fwrite(trace_fd, "D %0d %h %h\n", cycle, commands[0].addr, 8'(commands[0].count));
           void'(commands.pop_front());
         end else begin
-          if (beats_taken == 0) outstanding.push_back(commands[0]);
+          if (beats_taken == 0) begin
+            outstanding.push_back(commands[0]);
+            if (trace_fd != 0) $fwrite(trace_fd, "W %0d %h\n", cycle, 8'(commands[0].count));
+          end
           taken_cycle[commands[0].id] = cycle;
           // The cycle is the count of rising edges before the one that took the beat
           if (trace_fd != 0)
@@ -173,6 +176,7 @@ module sec_avmm_master_bfm #(
         end
       end
       if (m_writeresponsevalid) begin
+        if (trace_fd != 0) $fwrite(trace_fd, "A %0d %0d\n", cycle, m_response);
         if (outstanding.size() == 0 || outstanding[0].is_read || beats_returned != 0) begin
           errors++;
           $error("bfm: write response with no write command at its turn");

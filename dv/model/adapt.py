@@ -498,7 +498,8 @@ class SegmentEngine:
         regs.init_due = self.seq.restart_waiting is not None or (
             self.seq.first_cycle and bool(regs.words[sec("REG_CTRL")] >> sec("CTRL_AUTO_START") & 1))
         regs.capture_in_flight = "CAPTURE" in self.commands.values()
-        _, command = regs.write(address, data & 0xFFFFFFFF, byteenable)
+        response, command = regs.write(address, data & 0xFFFFFFFF, byteenable)
+        run.write_results[cycle] = response
         if command:
             name, swap_class = command
             if name == "SWAP":

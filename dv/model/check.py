@@ -14,7 +14,7 @@ from .adapt import LiveBank, SegmentData, SegmentEngine
 from .coef import decode
 from .fixed import sign_extend, unpack
 from .params import PAIRS, TRACE_PARAMS, Build, sec
-from .regs import OKAY, RegisterFile
+from .regs import OKAY, SLVERR, RegisterFile
 from .schedule import CONFIG_EARLY, CONFIG_LATE, LAT_CYCLES, NEVER, Schedule
 from .sec_model import TransmitHistory, decision_word, txdac_word
 from .sequencer import QUIET, STATE_NAMES
@@ -131,6 +131,8 @@ class Run:
         self.samples = {}
         self.reads = []
         self.engines = []
+        # model response of each write beat, by the cycle it acts as if taken in
+        self.write_results = {}
 
     # management side
 
@@ -629,6 +631,55 @@ def compare_reads(run):
     return problems[:5], note
 
 
+# a write command taken this many cycles before the end of its segment must have been answered
+ANSWER_MARGIN = 2048
+
+
+def expected_write_response(run, trace, cycle, beats):
+    """SLAVEERROR if any beat is refused, OKAY otherwise, or None where the model leaves it open."""
+    drain = trace.drain_start(cycle)
+    if drain is not None and drain < cycle:
+        return SLVERR
+    results = [run.write_results.get(trace.writes[i][0]) for i in beats]
+    if drain is not None or None in results:
+        return None
+    return SLVERR if SLVERR in results else OKAY
+
+
+def compare_write_responses(run, trace):
+    """Write responses, in command order within each reset segment, against the model."""
+    if "WRITE_RESPONSES" not in trace.params:
+        return [], "write responses not traced"
+    try:
+        groups = trace.write_groups()
+    except TraceError as error:
+        return [f"write responses: {error}"], "write responses not compared"
+    bounds = sorted(trace.resets) + [NEVER]
+    problems = []
+    compared = 0
+    for first, stop in zip(bounds, bounds[1:]):
+        commands = [g for g in groups if first < g[0] < stop]
+        answers = [a for a in trace.write_answers if first < a[0] < stop]
+        if len(answers) > len(commands):
+            problems.append(f"write response in cycle {answers[len(commands)][0]} answers no write command")
+        end = min(stop, trace.end)
+        for number, (cycle, count, beats) in enumerate(commands):
+            if number >= len(answers):
+                if cycle + ANSWER_MARGIN < end and trace.drain_start(cycle) is None and len(beats) == count:
+                    problems.append(f"write command taken in cycle {cycle} never answered")
+                break
+            seen = answers[number][1]
+            want = expected_write_response(run, trace, cycle, beats)
+            if want is None:
+                continue
+            compared += 1
+            if seen != want:
+                where = trace.writes[beats[0]]
+                problems.append(f"write response in cycle {answers[number][0]} to the write of {where[1]:x} "
+                                f"(data {where[2]:x}, {count} beats) taken in cycle {cycle}: {seen}, expected {want}")
+    return problems[:5], f"{len(trace.write_answers)} write responses, {compared} compared"
+
+
 # a snapshot whose last group read lies this many cycles before the end must have been sent
 PACKET_MARGIN = 4096
 
@@ -712,7 +763,8 @@ def check(trace, build, flush_from=None, out=sys.stdout, watch=None):
     read_problems, read_note = compare_reads(run)
     packet_problems, packet_note = compare_packets(run, trace)
     phase_problems, phase_note = compare_phases(run, trace)
-    problems += state_problems + read_problems + packet_problems + phase_problems
+    response_problems, response_note = compare_write_responses(run, trace)
+    problems += state_problems + read_problems + packet_problems + phase_problems + response_problems
     summary = run.summary
     if summary["decisions"] == 0 and summary["txdac"] == 0:
         problems.append("no output beat expected: nothing was checked")
@@ -722,7 +774,8 @@ def check(trace, build, flush_from=None, out=sys.stdout, watch=None):
         print(f"MISMATCH {problem}", file=out)
     print(f"{summary['decisions']} decision beats, {summary['checked']} values checked; "
           f"{summary['txdac']} txdac beats, {summary['txdac_checked']} values checked; "
-          f"{len(run.swaps)} swaps; {irq_note}; {state_note}; {phase_note}; {read_note}; {packet_note}", file=out)
+          f"{len(run.swaps)} swaps; {irq_note}; {state_note}; {phase_note}; {read_note}; {response_note}; "
+          f"{packet_note}", file=out)
     if watch is not None:
         watch.report(run, out)
     return not problems, run

@@ -354,6 +354,43 @@ def test_held_writes(out):
     print(f"held writes act as if taken in {cycles}", file=out)
 
 
+def with_responses(trace, refused_cycle):
+    """Single-beat write commands answered three cycles later, plus one write of the
+    live window answered SLAVEERROR."""
+    trace.params["WRITE_RESPONSES"] = 1
+    trace.writes.append((refused_cycle, sec("LIVE_BASE"), 1, 0xF))
+    trace.writes.sort(key=lambda w: w[0])
+    trace.write_commands = [(c, 1) for c, *_ in trace.writes]
+    trace.write_answers = [(c + 3, SLVERR if c == refused_cycle else OKAY) for c, *_ in trace.writes]
+    return trace
+
+
+def test_write_responses(build, out):
+    """Write responses against the model's judgement of each beat."""
+    trace, _ = tiny_trace(build)
+    refused = next(c for c, address, data, _ in trace.writes
+                   if address == sec("REG_CMD") and data >> sec("CMD_SWAP") & 1) + 1
+    text = format_trace(with_responses(trace, refused))
+    passed, report, _ = run_check(text, build)
+    print("good trace with responses: " + report.strip().splitlines()[-1], file=out)
+    expect(passed, "the hand-built trace with responses must pass:\n" + report)
+    expect("1 write responses" not in report and " 0 compared" not in report, "no write response compared")
+    flip = lambda t, i: t.write_answers.__setitem__(i, (t.write_answers[i][0], OKAY + SLVERR - t.write_answers[i][1]))
+    mutants = {
+        "refused write answered OKAY": lambda t: flip(t, [c for c, _ in t.write_commands].index(refused)),
+        "accepted write answered SLAVEERROR": lambda t: flip(t, 5),
+        "write response lost": lambda t: t.write_answers.pop(3),
+        "write response added": lambda t: t.write_answers.append((t.write_answers[-1][0] + 1, OKAY)),
+    }
+    for name, mutate in mutants.items():
+        mutant = parse(text.splitlines())
+        mutate(mutant)
+        passed, report, _ = run_check(format_trace(mutant), build)
+        lines = [line for line in report.splitlines() if "write" in line]
+        print(f"mutant '{name}': {'passed' if passed else 'failed'} ({lines[0] if lines else ''})", file=out)
+        expect(not passed, f"mutant '{name}' was not caught")
+
+
 def test_checker(out):
     """The trace checker on a hand-built trace and on mutants of it."""
     test_held_writes(out)
@@ -398,6 +435,8 @@ def test_checker(out):
         first = report.strip().splitlines()[0] if report.strip() else ""
         print(f"mutant '{name}': {'passed' if passed else 'failed'} ({first})", file=out)
         expect(not passed, f"mutant '{name}' was not caught")
+
+    test_write_responses(build, out)
 
     # quiet may reach the beats of w - 1 to w + 4, and must reach every later one
     for lag, should_pass in ((-2, False), (-1, True), (3, True), (5, True), (6, False)):

@@ -13,6 +13,9 @@ class Trace:
     resets: list = field(default_factory=list)
     inputs: list = field(default_factory=list)
     writes: list = field(default_factory=list)
+    write_taken: list = field(default_factory=list)
+    write_commands: list = field(default_factory=list)
+    write_answers: list = field(default_factory=list)
     decisions: dict = field(default_factory=dict)
     txdac: dict = field(default_factory=dict)
     irq: list = field(default_factory=list)
@@ -45,6 +48,33 @@ class Trace:
                     after = [r for r in resets if r >= when]
                     self._drains.append((when, after[0] if after else float("inf")))
         return any(first <= cycle < stop for first, stop in self._drains)
+
+    def drain_start(self, cycle):
+        """First cycle of the drain that covers cycle, or None."""
+        if not self.draining(cycle):
+            return None
+        return max(first for first, stop in self._drains if first <= cycle < stop)
+
+    def write_groups(self):
+        """Write commands as (cycle taken, burst count, indices of their beats in writes).
+
+        A burst cut short by reset keeps the beats taken before it."""
+        resets = sorted(self.resets)
+        taken = self.write_taken
+        groups = []
+        position = 0
+        for cycle, count in self.write_commands:
+            if position >= len(taken) or taken[position] != cycle:
+                raise TraceError(f"write command in cycle {cycle} does not start at a write beat")
+            cut = next((r for r in resets if r > cycle), None)
+            beats = []
+            while position < len(taken) and len(beats) < max(count, 1) and (cut is None or taken[position] < cut):
+                beats.append(position)
+                position += 1
+            groups.append((cycle, max(count, 1), beats))
+        if position != len(taken):
+            raise TraceError(f"write beat in cycle {taken[position]} belongs to no write command")
+        return groups
 
     def packets(self):
         """m_diag transfers grouped into packets, each a list of (cycle, data, sop, eop, empty)."""
@@ -85,6 +115,10 @@ def parse(lines):
                 trace.inputs.append((cycle, sv, sample, tv, txsym))
             elif kind == "C" and len(words) == 5:
                 trace.writes.append((int(words[1]), _hex(words[2]), _hex(words[3]), _hex(words[4])))
+            elif kind == "W" and len(words) == 3:
+                trace.write_commands.append((int(words[1]), _hex(words[2])))
+            elif kind == "A" and len(words) == 3:
+                trace.write_answers.append((int(words[1]), int(words[2])))
             elif kind == "O" and len(words) == 3:
                 cycle = int(words[1])
                 if cycle in trace.decisions:
@@ -131,6 +165,7 @@ def parse(lines):
     if trace.read_data and not trace.read_beats:
         trace.read_beats = [c for c, *_ in trace.read_data]
     for name, records in (("R", trace.resets), ("I", trace.inputs), ("C", trace.writes), ("T", trace.states),
+                          ("W", trace.write_commands), ("A", trace.write_answers),
                           ("H", trace.phases),
                           ("L", trace.read_data), ("G", trace.diag)):
         cycles = [r if isinstance(r, int) else r[0] for r in records]
@@ -138,6 +173,7 @@ def parse(lines):
             raise TraceError(f"{name} records out of cycle order")
     if len(set(c for c, *_ in trace.inputs)) != len(trace.inputs):
         raise TraceError("two input records in one cycle")
+    trace.write_taken = [c for c, *_ in trace.writes]
     trace.writes = held_writes(trace)
     return trace
 
@@ -200,6 +236,8 @@ def format_trace(trace):
     records += [(c, 11, f"Y {c}") for c in trace.retrain]
     records += [(c, 12, f"G {c} {d:032x} {sop} {eop} {empty}") for c, d, sop, eop, empty in trace.diag]
     records += [(c, 13, f"H {c} {v:x}") for c, v in trace.phases]
+    records += [(c, 14, f"W {c} {n:x}") for c, n in trace.write_commands]
+    records += [(c, 15, f"A {c} {r}") for c, r in trace.write_answers]
     lines += [text for _, _, text in sorted(records)]
     lines.append(f"E {trace.end}")
     return "\n".join(lines) + "\n"

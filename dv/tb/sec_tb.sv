@@ -302,6 +302,7 @@ module sec_tb #(
     trace_fd = $fopen(path, "w");
     if (trace_fd == 0) $fatal(1, "cannot write trace %s", path);
     $fwrite(trace_fd, "P THP %0h\n", THP);
+    $fwrite(trace_fd, "P WRITE_RESPONSES 1\n");
     $fwrite(trace_fd, "P ECHO_TAPS %0h\n", ECHO_TAPS);
     $fwrite(trace_fd, "P NEXT_TAPS %0h\n", NEXT_TAPS);
     $fwrite(trace_fd, "P FEXT_TAPS %0h\n", FEXT_TAPS);

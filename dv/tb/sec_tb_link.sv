@@ -360,7 +360,7 @@ module sec_tb_link #(
       string path = $sformatf("%s_%s.trace", name, port_name[port]);
       fd[port] = $fopen(path, "w");
       if (fd[port] == 0) $fatal(1, "cannot write trace %s", path);
-      $fwrite(fd[port], "P THP 0\nP ECHO_TAPS %0h\nP NEXT_TAPS %0h\n", ECHO_TAPS, NEXT_TAPS);
+      $fwrite(fd[port], "P THP 0\nP WRITE_RESPONSES 1\nP ECHO_TAPS %0h\nP NEXT_TAPS %0h\n", ECHO_TAPS, NEXT_TAPS);
     end
     side[MASTER].trace_fd = fd[MASTER];
     side[SLAVE].trace_fd = fd[SLAVE];
