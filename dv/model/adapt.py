@@ -9,8 +9,8 @@ from .fixed import sign_extend, unpack, wrap
 from .params import AGGRESSORS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
-from .timing import TimingLoop, detector
-from .regs import REG_FFE_INIT, REG_FILT_CFG
+from .timing import eye_open, TimingLoop, detector
+from .regs import REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, INIT, MSE_STATES, QUIET, STEP_ROW, STEP_STOP,
                         CANCEL, TRACK, Controls, Sequencer)
 
@@ -56,6 +56,8 @@ PATH_AGGRESSOR = np.array([q for p in range(PAIRS) for q in AGGRESSORS[p]])
 # Landings of one cycle apply in this order, so that a hold overrides an
 # update. The INIT writes follow both.
 UPDATE, HOLD = 0, 2
+# a hold that keeps the live value reads it before any landing of its cycle
+KEEP_READ = -1
 
 
 def saturate_live(values):
@@ -222,6 +224,7 @@ class SegmentEngine:
         self.captures = []
         self.capture_ends = list(data.capture_ends)
         self.commands = {}
+        self.rate_writes = {}
         self.effective = {}
         self.controls = Controls(dict(self.regs.words))
         self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)
@@ -239,6 +242,7 @@ class SegmentEngine:
         self.samples = {}
 
         self.timing = TimingLoop()
+        self.loop_started = False
         self.timing_pairs = {}
         self.timing_known = True
         self.kp_before = self.controls.field(sec("REG_TIMING_CFG"), 8, 5)
@@ -325,6 +329,7 @@ class SegmentEngine:
         last_state = None
         last_gear = None
         for cycle in range(self.start, self.stop + 1):
+            self.filt_shift_before = self.controls.field(REG_FILT_CFG, 0, 4)
             rate_changed = self._apply_effective(cycle)
             for bit in self.events.pop(cycle, ()):
                 self.run.raise_irq(bit, cycle)
@@ -345,6 +350,12 @@ class SegmentEngine:
             while write_next < len(writes) and writes[write_next][0] == cycle:
                 self._write(cycle, writes[write_next])
                 write_next += 1
+            for write in self.rate_writes.pop(cycle, ()):
+                if self.pending(cycle) or self.pending(cycle + 1):
+                    self.run.write_results[write[0]] = SLVERR
+                    self.run.refused.add(write[0])
+                else:
+                    self._write(write[0], write, judged=True)
 
             for offset, handler in self.handlers:
                 index = self.beat(cycle - offset)
@@ -379,9 +390,15 @@ class SegmentEngine:
         if self.init_at is not None:
             self._init_writes(cycle)
             note(f"INIT write of the INIT entered in cycle {self.init_entries[-1]}")
+        source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
         if seq.state in (EQUALIZE, TRACK) and not self.controls.ctrl("MASTER") and \
-                self.controls.field(sec("REG_FFE_HOLD"), 31, 1):
-            self._land(cycle + 1, HOLD, self._hold)
+                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_started):
+            if source:
+                kept = {}
+                self._land(cycle + 1, KEEP_READ, lambda: kept.update(value=self._hold_read()))
+                self._land(cycle + 1, HOLD, lambda: self._hold(kept["value"]))
+            else:
+                self._land(cycle + 1, HOLD, self._hold)
         if self.swap is not None and cycle + 1 == self.swap["end"]:
             self._swap_commit()
             note("swap exchange")
@@ -442,6 +459,8 @@ class SegmentEngine:
         master = controls.ctrl("MASTER")
         running = not master and self.seq.state in (EQUALIZE, TRACK)
         z = None
+        present = False
+        open_eye = True
         b = self.beat(cycle - TIMING_UPDATE)
         pairs = self.timing_pairs.pop(b, 0)
         if running and b >= 0:
@@ -449,10 +468,18 @@ class SegmentEngine:
             if now is None or before is None:
                 self.timing_known = False
             else:
+                present = True
                 z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2], self.seq.state == EQUALIZE)
+                open_eye = eye_open(pairs, now[1], now[0], before[1], before[0])
         lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
-            controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5))
+            controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
+            present, open_eye)
+        # started(t + 1): a decision taken since the loop last started to run
+        if not running:
+            self.loop_started = False
+        elif z is not None:
+            self.loop_started = True
         self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
         if not running and master:
             # the master code reloads the whole loop state
@@ -482,7 +509,7 @@ class SegmentEngine:
 
     # management side
 
-    def _write(self, cycle, write):
+    def _write(self, cycle, write, judged=False):
         run = self.run
         regs = self.regs
         _, address, data, byteenable = write
@@ -490,6 +517,11 @@ class SegmentEngine:
             offset = address - sec("SHADOW_BASE")
             if 0 <= offset < 1 << sec("WIN_OFS_W") and regs.shadow.read(offset) is not None and byteenable & 7:
                 regs.shadow.forget_word(offset)
+            return
+        if not judged and address == sec("REG_CTRL") and (byteenable & 1 or not byteenable) and \
+                (data ^ regs.words[address]) >> sec("CTRL_RATE") & 1:
+            # a rate change is judged in e - 1 against the swap of e - 1 and e
+            self.rate_writes.setdefault(cycle + 2, []).append(write)
             return
         regs.swap_pending = self.pending(cycle)
         regs.init_busy = self.seq.state == INIT
@@ -671,14 +703,25 @@ class SegmentEngine:
         if group == GROUPS - 1:
             self.init_at = None
 
-    def _hold(self):
-        """First precursor set at the end of t + 1 to FFE_HOLD.VALUE as it stands in t + 1."""
-        value = int(sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 0, COEF_W), COEF_W)) << GUARD
+    def _hold_read(self):
+        tap = self.pre - 1
+        if tap < 0:
+            return None
+        return self.live.values["ffe"][tap].copy(), self.live.known["ffe"][tap].copy()
+
+    def _hold(self, kept=None):
+        """First precursor at the end of t + 1: FFE_HOLD.VALUE as it stands in t + 1, or with
+        SOURCE set the live value it had in t + 1."""
         tap = self.pre - 1
         if tap < 0:
             return
+        if kept is None:
+            value = int(sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 0, COEF_W), COEF_W)) << GUARD
+            known = True
+        else:
+            value, known = kept
         self.live.values["ffe"][tap] = value
-        self.live.known["ffe"][tap] = True
+        self.live.known["ffe"][tap] = known
         self._changed("ffe")
         if self.swap is not None and "ffe" in self.swap["new"]:
             self.swap.setdefault("held", {})["ffe"] = (tap, value)
@@ -911,7 +954,7 @@ class SegmentEngine:
     def _take_ffe_quant(self, b, cycle):
         j = b - CANCEL_LEAD
         taps, known = self._ffe_live_for_quant(cycle)
-        shift = self.controls.field(REG_FILT_CFG, 0, 4)
+        shift = self.filt_shift_before
         self.ffe_quant[j] = (quantize_ffe(taps >> GUARD, shift), known)
 
     def _ffe_live_for_quant(self, cycle):

@@ -108,8 +108,11 @@ def compared_mask(address):
 class Run:
     """Replays one trace through the register model and the cycle-ordered engine."""
 
-    def __init__(self, trace, build, flush_from=None, watch=None):
+    def __init__(self, trace, build, flush_from=None, watch=None, refused=()):
         self.trace = trace
+        # CTRL writes refused for a rate change around a swap, by the cycle they act as if taken in
+        self.refused = set(refused)
+        self.refused_before = frozenset(refused)
         self.watch = watch
         self.build = build
         self.flush_from = build.flush if flush_from is None else flush_from
@@ -154,7 +157,7 @@ class Run:
             state = self.states[number]
             state.config.append((segment.start, datapath_config(scratch)))
             for cycle, address, data, byteenable in self.segment_writes[number]:
-                if self.trace.draining(cycle):
+                if self.trace.draining(cycle) or cycle in self.refused_before:
                     continue
                 before = datapath_config(scratch)
                 scratch.swap_pending = False
@@ -750,6 +753,11 @@ def check(trace, build, flush_from=None, out=sys.stdout, watch=None):
     run = Run(trace, build, flush_from, watch)
     run.replay()
     decisions, txdac = run.expected()
+    # a refused rate change leaves the datapath at its old rate, so replay once more without it
+    while run.refused != run.refused_before:
+        run = Run(trace, build, flush_from, watch, run.refused)
+        run.replay()
+        decisions, txdac = run.expected()
     # The first reset cycle still shows what the output registers held before the trace
     first_reset = min(trace.resets, default=None)
     seen_decisions = {c: w for c, w in trace.decisions.items() if c != first_reset}

@@ -124,6 +124,7 @@ def _fields(build):
         ("DIV_COUNT", sec("REG_DIV_COUNT"), "COUNT", 19, 0, "RW", 0x01000),
         ("MSE_CFG", sec("REG_MSE_CFG"), "LEAK", 3, 0, "RW", MSE_LEAK_RESET),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_HOLD_RESET),
+        ("FFE_HOLD", sec("REG_FFE_HOLD"), "SOURCE", 30, 30, "RW", 1),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "ENABLE", 31, 31, "RW", 1),
         ("FFE_INIT", REG_FFE_INIT, "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_INIT_RESET),
         ("FILT_CFG", REG_FILT_CFG, "SHIFT", 3, 0, "RW", FILT_SHIFT_RESET),

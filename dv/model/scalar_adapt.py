@@ -532,7 +532,8 @@ class ScalarAdapt:
             error = self.residual(j) if j >= 0 else [0] * PAIRS
         elif self.word(sec("REG_CTRL"), decide) >> sec("CTRL_FILTERED") & 1:
             fq_cycle = decide - 2
-            fq_shift = self.bits(FILT_CFG_ADDRESS, 0, 4, fq_cycle)
+            # the shift passes a register, so it is read a cycle before F
+            fq_shift = self.bits(FILT_CFG_ADDRESS, 0, 4, fq_cycle - 1)
             error = []
             for p in range(PAIRS):
                 total = 0

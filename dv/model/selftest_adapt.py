@@ -154,15 +154,16 @@ def master_case(out):
     add_writes(trace, clear, [(sec("REG_IRQ_STATUS"), 1 << sec("IRQ_TRAIN_DONE"))])
     pre = build.ffe_pre
 
-    # slave from track_from + 39, so the hold writes FFE_HOLD.VALUE of cycle
-    # t + 1 into tap FFE_PRE - 1 at the end of t + 1; the new value acts in
-    # hold + 3 and shows from hold + 4
+    # slave from track_from + 39, with SOURCE cleared by the write, which acts
+    # in hold + 3. The hold of VALUE is then on in hold + 4, sets the tap at the
+    # end of hold + 4, and shows from hold + 5. Until then the tap keeps 0,
+    # because no class adapts.
     add_writes(trace, track_from + 36, [(CTRL, ctrl_word())])
     hold = track_from + 40
     add_writes(trace, hold, [(sec("REG_FFE_HOLD"), 0x1234 | 1 << 31)])
     tap = sec("LIVE_BASE") + sec("OFS_FFE") + pre - 1
-    probe(trace, hold + 3, tap, 0)
-    probe(trace, hold + 4, tap, 0x1234)
+    probe(trace, hold + 4, tap, 0)
+    probe(trace, hold + 5, tap, 0x1234)
 
     # Decisions from the jump on count from cycle T0(jump + pre) + 15, one a
     # cycle. DIV_COUNT drops from 256 to 3 in the cycle the seventh counts,
@@ -190,7 +191,7 @@ def master_case(out):
 
 def slave_case(out):
     """Slave order at 200 MBd: a failed check, START, START during INIT, a rate
-    change during a swap and a START held behind a swap."""
+    change refused during a swap and a START held behind a swap."""
     build = TINY
     trace = new_trace(build)
     # The rate write acts in cycle 6 while INIT runs, which restarts INIT from 7
@@ -221,7 +222,8 @@ def slave_case(out):
     init_again = 754
     quiet_again = int(cycles[beat_from(init_again) + init_len - 1]) + 1
 
-    # swap in QUIET, then the rate write acts while it is pending
+    # swap in QUIET, then a rate write while it is pending, which is refused
+    # and leaves the state alone
     coefs = random_coefficients(build, np.random.default_rng(5), scale=0.05)
     load_shadow(trace, build, quiet_again + 1, coefs)
     swap_write = quiet_again + 160
@@ -246,9 +248,8 @@ def slave_case(out):
     fill_outputs(trace, build)
 
     trace.states = [(3, IDLE), (4, INIT), (quiet_from, QUIET), (cancel_from, CANCEL), (failed, IDLE),
-                    (704, INIT), (quiet_again, QUIET), (swap_end + 1, INIT), (halt + 4, IDLE),
-                    (second_end + 1, INIT)]
-    trace.retrain = [7, failed, swap_end + 1]
+                    (704, INIT), (quiet_again, QUIET), (halt + 4, IDLE), (second_end + 1, INIT)]
+    trace.retrain = [7, failed]
     trace.irq = [(0, 0), (failed + 2, 1)]
     return trace
 

@@ -46,6 +46,16 @@ def detector(pairs, softs, levels, weights, previous_softs, previous_levels, pre
     return total
 
 
+def eye_open(pairs, softs, levels, previous_softs, previous_levels):
+    """Both |d| of every pair in the mask below the gate; open with no pair set."""
+    for p in range(PAIRS):
+        if pairs >> p & 1:
+            if abs(softs[p] - SOFT_ONE * levels[p]) >= GATE or \
+                    abs(previous_softs[p] - SOFT_ONE * previous_levels[p]) >= GATE:
+                return False
+    return True
+
+
 class TimingLoop:
     """Loop state as it stands in a cycle; end_of_cycle() moves it to the next one."""
 
@@ -61,8 +71,14 @@ class TimingLoop:
     def code(self):
         return self.accumulator >> CODE_SHIFT
 
-    def end_of_cycle(self, running, master, master_code, window, z=None, kp_shift=0, ki_shift=0):
-        """Returns (lock_lost in the next cycle, integrator saturated)."""
+    def end_of_cycle(self, running, master, master_code, window, z=None, kp_shift=0, ki_shift=0, present=None,
+                     open_eye=True):
+        """Returns (lock_lost in the next cycle, integrator saturated).
+
+        present says a decision reached the filter in this cycle; z is None for one
+        the loop does not take, which clears the count all the same."""
+        if present is None:
+            present = z is not None
         limit = 2 * window if self.lock else window
         mean = self.average >> LOCK_LEAK
         inside = -limit < mean < limit
@@ -78,7 +94,9 @@ class TimingLoop:
             saturated = self.integrator != total
             self.accumulator = accumulator
             self.average += z - (self.average >> LOCK_LEAK)
-            self.count = min(self.count + 1, LOCK_WAIT) if inside else 0
+            self.count = min(self.count + 1, LOCK_WAIT) if inside and open_eye else 0
+        elif running and present:
+            self.count = 0
         elif not running:
             self.integrator = self.integral = self.average = self.count = 0
             if master:
