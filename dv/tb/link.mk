@@ -1,6 +1,9 @@
-# Two linked ports on one cable, in a testbench of their own at reduced size
+# Two linked ports on one cable, in a testbench of their own. The ports start
+# from reset values with only their role and rate written. top_link is the mid
+# cable at 400 MBd, and the _full test runs at full size.
 
-TOP_TESTS_LINK := top_link
+TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_200 \
+                  top_link_long_400 top_link_long_200 top_link_mid_400_full
 TESTS += $(TOP_TESTS_LINK)
 
 LINK_OUT     := $(BUILD)/link
@@ -8,21 +11,29 @@ LINK_SOURCES := dv/tb/sec_tb_link.sv $(wildcard dv/bfm/*.sv) $(wildcard dv/model
 LINK_RTL     := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_dfe.f rtl/checkers.f 2>/dev/null)
 LINK_FLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
                 -Irtl -Idv/tb --top-module sec_tb_link -j 4 --x-assign unique --x-initial unique \
-                --output-split 20000 --output-split-cfuncs 5000 -GECHO_TAPS=64 -GNEXT_TAPS=32
+                --output-split 20000 --output-split-cfuncs 5000
+LINK_SMALL   := -GECHO_TAPS=64 -GNEXT_TAPS=32
 
-$(LINK_OUT)/obj/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
-	@mkdir -p $(@D)
-	$(VERILATOR) $(LINK_FLAGS) --Mdir $(@D) -o Vsec_tb_link -f rtl/sec_dfe.f -f rtl/checkers.f \
+define link_build
+$(LINK_OUT)/$(1)/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(LINK_FLAGS) $(2) --Mdir $$(@D) -o Vsec_tb_link -f rtl/sec_dfe.f -f rtl/checkers.f \
 	    $(LINK_SOURCES)
+endef
+$(eval $(call link_build,obj,$(LINK_SMALL)))
+$(eval $(call link_build,full,))
+
+link_dir = $(if $(filter %_full,$(1)),full,obj)
 
 # Each port writes its own trace, and the model replays both
 .PHONY: $(addprefix test-,$(TOP_TESTS_LINK))
 $(addprefix test-,$(TOP_TESTS_LINK)): test-%:
 	@mkdir -p $(LINK_OUT)
-	@flock $(LINK_OUT)/build.lock $(MAKE) --no-print-directory $(LINK_OUT)/obj/Vsec_tb_link
+	@flock $(LINK_OUT)/$(call link_dir,$*).lock $(MAKE) --no-print-directory \
+	    $(LINK_OUT)/$(call link_dir,$*)/Vsec_tb_link
 	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
-	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/obj/Vsec_tb_link +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/$(call link_dir,$*)/Vsec_tb_link +test=$(patsubst %_full,%,$*) \
+	    +trace_name=$* +cases=$(abspath dv/tests/cases) +verilator+seed+1
 	@for port in master slave; do \
 	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
 	done

@@ -33,9 +33,11 @@ module sec_tb #(
   bit   half_rate = 1'b0;
   bit   cadence_odd = 1'b0;
   bit   drop_txsym = 1'b0;
+  bit   extra_beat = 1'b0;
   logic beat_next;
 
-  assign beat_next = stream_on && !(half_rate && cadence_odd);
+  // extra_beat sends in the odd cycle of 200 MBd as well, which is off the cadence
+  assign beat_next = stream_on && (!(half_rate && cadence_odd) || extra_beat);
 
   always @(posedge clk) cadence_odd <= stream_on && half_rate && !cadence_odd;
 
@@ -414,5 +416,6 @@ module sec_tb #(
   `include "sec_tb_diag.svh"
   `include "sec_tb_thp.svh"
   `include "sec_tb_adaptcfg.svh"
+  `include "sec_tb_errors.svh"
 
 endmodule

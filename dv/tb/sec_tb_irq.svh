@@ -20,19 +20,18 @@ string irq_names[`SEC_IRQ_W] = '{
 
 string irq_results[$];
 
-// Step table for start-ups with 4096-beat phases and gears of 1024 beats.
-// The reset table holds some classes at gear 0 of EQUALIZE, which only pays
-// off with the reset phase lengths, so these tests write their own.
-logic [31:0] short_steps[`SEC_STEP_REGS] = '{
-    32'h100e_0c0a, 32'h1212_1110, 32'h1212_1212,
-    32'h100e_0c0a, 32'h1212_1110, 32'h1212_1212,
-    32'h1f1f_1f1f, 32'h1210_0e0c, 32'h1212_1212,
-    32'h1f1f_1f1f, 32'h1412_100e, 32'h1414_1414,
-    32'h1f1f_1f1f, 32'h110f_0d0b, 32'h1111_1111
-};
+// Step table for start-ups with 4096-beat phases and gears of 1024 beats:
+// the reset table, except that a class the reset table stops at gear 0 of
+// EQUALIZE takes its gear 1 shift there too. The stopped gear only pays off
+// with the reset phase lengths.
+function automatic logic [31:0] short_step(int index);
+  logic [31:0] word = step_reset[index];
+  if (index % 3 == ROW_EQUALIZE && word[4:0] == `SEC_STEP_STOP) word[4:0] = word[12:8];
+  return word;
+endfunction
 
 task automatic short_steps_write();
-  for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, short_steps[c]);
+  for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, short_step(c));
 endtask
 
 // Enables set beside the bit under check. Only causes with a fixed cycle
@@ -536,12 +535,7 @@ endtask
 
 // Start-up registers back at their reset values, as software leaves them
 task automatic training_reset_values();
-  logic [31:0] steps[`SEC_STEP_REGS] = '{
-      `SEC_STEP_RESET_0, `SEC_STEP_RESET_1, `SEC_STEP_RESET_2, `SEC_STEP_RESET_3, `SEC_STEP_RESET_4,
-      `SEC_STEP_RESET_5, `SEC_STEP_RESET_6, `SEC_STEP_RESET_7, `SEC_STEP_RESET_8, `SEC_STEP_RESET_9,
-      `SEC_STEP_RESET_10, `SEC_STEP_RESET_11, `SEC_STEP_RESET_12, `SEC_STEP_RESET_13, `SEC_STEP_RESET_14
-  };
-  for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, steps[c]);
+  for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, step_reset[c]);
   mm_write(`SEC_REG_CANCEL_LEN, `SEC_CANCEL_LEN_RESET);
   mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
   mm_write(`SEC_REG_GEAR_LEN, `SEC_GEAR_LEN_RESET);
@@ -639,15 +633,26 @@ task automatic rate_switch(int rate, int gap_cycles);
   if (gap_cycles > 0) stream_start();
 endtask
 
-// 400 to 200 MBd during a swap, whose end the restart must wait for, then
-// back to 400 MBd with nothing running. SWAP_DONE alone is enabled, so irq
-// rises in the cycle the restart may first show.
+// The MSE of every pair after a retrain, read over MM so the model compares
+// it, and below the reset EQUALIZE threshold
+task automatic retrain_mse_check(string what);
+  logic [31:0] mse;
+  for (int p = 0; p < PAIRS; p++) begin
+    mm_read(`SEC_REG_MSE0 + p, mse);
+    $display("%s: MSE_%0d %0.4f", what, p, real'(mse) / 65536.0);
+    if (mse >= `SEC_MSE_EQ_RESET)
+      fail($sformatf("%s: MSE_%0d %0.4f, not below the reset MSE_EQ_THRESH", what, p, real'(mse) / 65536.0));
+  end
+endtask
+
+// A rate change during a swap is refused whole and training runs on. After
+// the swap the change is taken and training restarts at once, to 200 MBd and
+// back to 400 MBd, with the MSE checked after each retrain.
 // top_rate_change_retrain stops the stream around each rate write, and
 // top_rate_change_abrupt writes CTRL.RATE into the running stream.
 task automatic test_rate_change_retrain(string name, int gap_cycles);
   int first_visit;
-  longint unsigned swap_end, limit;
-  logic [31:0] status;
+  logic [31:0] status, refused;
   logic [`SEC_STATE_W-1:0] order[$];
   test_begin({name, ".trace"});
   max_cycles = 200000;
@@ -661,38 +666,33 @@ task automatic test_rate_change_retrain(string name, int gap_cycles);
   first_visit = state_visits.size() - 1;
 
   coef_set_load(1'b1);
-  irq_rises.delete();
   swap_request(`SEC_SWAP_RX);
+  refused = ctrl_written;
+  refused[`SEC_CTRL_RATE] = 1'b1;
+  mm_write(`SEC_REG_CTRL, refused, `SEC_RESP_SLVERR);
+  mm_check(`SEC_REG_CTRL, ctrl_written);
   mm_read(`SEC_REG_STATUS, status);
-  if (!status[`SEC_STAT_SWAP_PENDING]) fail("swap not pending when the rate changes");
+  if (!status[`SEC_STAT_SWAP_PENDING]) fail("swap not pending when the rate change was judged");
+  swap_wait_done();
+  wait_beats(200);
+  if (train_state !== `SEC_ST_TRACK) fail($sformatf("refused rate change left TRACK (%s)", state_name(train_state)));
+  if (retrain_cycles.size() != 0) fail("retrain_req after a refused rate change");
+
+  // 200 MBd with nothing running: the restart follows at once
   rate_switch(200, gap_cycles);
-  limit = u_sample_source.beats + 4000;
-  while (irq_rises.size() == 0 && u_sample_source.beats < limit) @(posedge clk);
-  while (retrain_cycles.size() == 0 && u_sample_source.beats < limit) @(posedge clk);
-  if (irq_rises.size() == 0 || retrain_cycles.size() == 0) begin
-    fail("no swap end or no restart after the rate change");
-  end else begin
-    swap_end = irq_rises[0];
-    $display("rate change: swap ended (irq) in cycle %0d, retrain_req in cycle %0d", swap_end,
-             retrain_cycles[0]);
-    if (retrain_cycles[0] < swap_end)
-      fail($sformatf("retrain_req in cycle %0d, before the swap ended in cycle %0d", retrain_cycles[0],
-                     swap_end));
-    else if (retrain_cycles[0] != swap_end)
-      fail($sformatf("retrain_req in cycle %0d, expected in cycle %0d after the swap ended",
-                     retrain_cycles[0], swap_end));
-  end
-  state_wait_exact(`SEC_ST_INIT, 8, "rate change after the swap");
-  mm_write(`SEC_REG_IRQ_STATUS, 32'd1 << `SEC_IRQ_SWAP_DONE);
+  state_wait_exact(`SEC_ST_INIT, 16, "rate change to 200 MBd in TRACK");
+  if (retrain_cycles.size() != 1) fail($sformatf("retrain_req in %0d cycles, expected 1", retrain_cycles.size()));
   wait_state(`SEC_ST_TRACK, 2 * STARTUP_BEATS);
   wait_beats(1000);
+  retrain_mse_check("after the retrain at 200 MBd");
 
-  // Back to 400 MBd: the restart follows at once
+  // Back to 400 MBd
   rate_switch(400, gap_cycles);
-  state_wait_exact(`SEC_ST_INIT, 16, "rate change in TRACK");
+  state_wait_exact(`SEC_ST_INIT, 16, "rate change to 400 MBd in TRACK");
   if (retrain_cycles.size() != 2) fail($sformatf("retrain_req in %0d cycles, expected 2", retrain_cycles.size()));
   wait_state(`SEC_ST_TRACK, 2 * STARTUP_BEATS);
   wait_beats(1000);
+  retrain_mse_check("after the retrain at 400 MBd");
   order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK,
             `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK};
   states_expect(order, first_visit, "rate changes");

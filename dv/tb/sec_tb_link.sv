@@ -25,11 +25,15 @@ module sec_tb_link #(
   always #1.25 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Both ports run at 400 MBd from one symbol clock
+  // Both ports run from one symbol clock, at 400 MBd or every other cycle
   bit stream_on = 1'b0;
+  bit half_rate = 1'b0;
+  bit cadence_odd = 1'b0;
   logic beat_next;
 
-  assign beat_next = stream_on;
+  assign beat_next = stream_on && !(half_rate && cadence_odd);
+
+  always @(posedge clk) cadence_odd <= stream_on && half_rate && !cadence_odd;
 
   // Port signals
   logic [`SEC_PHASE_W-1:0] phase_code[PORTS];
@@ -383,7 +387,10 @@ module sec_tb_link #(
   // Start-up settings, written during INIT as software would. The phases keep
   // their reset lengths unless +phase_beats is given, because the reset step
   // table is geared for them. At 8,192 beats neither port opens its eye.
+  // With plain_setup every other register keeps its reset value.
   int phase_beats = 0;
+  bit plain_setup = 1'b0;
+  int line_rate = 400;
   localparam int TRACK_BEATS = 8192;
 
   function automatic int cancel_beats();
@@ -401,9 +408,13 @@ module sec_tb_link #(
   task automatic port_setup(int port);
     logic [31:0] ctrl = `SEC_CTRL_RESET;
     int round_trip = `SEC_TXDAC_LAT + 1 + u_link.round_trip() + 1 + side[MASTER].u_adc.LATENCY;
-    ctrl[`SEC_CTRL_RATE] = 1'b0;
-    ctrl[`SEC_CTRL_AUTO_START] = 1'b0;
+    ctrl[`SEC_CTRL_RATE] = (line_rate == 200);
     ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
+    if (plain_setup) begin
+      mm_write(port, `SEC_REG_CTRL, ctrl);
+      return;
+    end
+    ctrl[`SEC_CTRL_AUTO_START] = 1'b0;
     ctrl[`SEC_CTRL_AUTO_RETRAIN] = 1'b0;
     ctrl[`SEC_CTRL_FILTERED] = 1'b1;
     for (int p = 0; p < PAIRS; p++)
@@ -575,11 +586,15 @@ module sec_tb_link #(
     mm_write(SLAVE, `SEC_REG_FFE_HOLD, (32'd1 << 31) | (value & ((32'd1 << `SEC_COEF_W) - 1)));
   endtask
 
-  task automatic test_link(string name, int slave_offset, int ppm);
+  task automatic test_link(string name, string cable, int rate, int slave_offset, int ppm);
     int lock_beats;
-    max_cycles = 4 * startup_beats() + 4 * TRACK_BEATS;
-    traces_open(name);
-    u_link.load($sformatf("%s/cable_mid_400.txt", cases_dir), ECHO_TAPS, NEXT_TAPS);
+    string trace_name = name;
+    line_rate = rate;
+    half_rate = (rate == 200);
+    max_cycles = (half_rate ? 8 : 4) * (startup_beats() + TRACK_BEATS);
+    void'($value$plusargs("trace_name=%s", trace_name));
+    traces_open(trace_name);
+    u_link.load($sformatf("%s/cable_%s_%0d.txt", cases_dir, cable, rate), ECHO_TAPS, NEXT_TAPS);
     side[MASTER].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
     side[SLAVE].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
     side[MASTER].u_adc.noise = 1;
@@ -648,12 +663,29 @@ module sec_tb_link #(
     void'($value$plusargs("phase_beats=%d", phase_beats));
     void'($value$plusargs("track_pairs=%h", track_pairs));
     case (name)
-      "top_link": begin
-        int ppm;
-        if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
-        test_link(name, 10, ppm);
+      default: begin
+        string cable;
+        int rate, ppm;
+        // top_link is the mid cable at 400 MBd, the others name cable and rate
+        cable = "mid";
+        rate = 400;
+        ppm = 0;
+        if (name.substr(0, 7) != "top_link") $fatal(1, "unknown test %s", name);
+        if (name.len() > 9) begin
+          cable = name.substr(9, name.len() - 1);
+          for (int i = 0; i < cable.len(); i++)
+            if (cable[i] == "_") begin
+              rate = cable.substr(i + 1, i + 3).atoi();
+              cable = cable.substr(0, i - 1);
+              break;
+            end
+        end
+        if (cable != "short" && cable != "mid" && cable != "long" || rate != 200 && rate != 400)
+          $fatal(1, "unknown test %s", name);
+        void'($value$plusargs("ppm=%d", ppm));
+        plain_setup = !$test$plusargs("tuned_setup");
+        test_link(name, cable, rate, 10, ppm);
       end
-      default: $fatal(1, "unknown test %s", name);
     endcase
   end
 

@@ -151,18 +151,18 @@ endtask
 // run, to tell the loop's share in a failure from that of adaptation.
 // The cancellers keep their reset TRACK steps, because at a step of 14 the
 // loaded set drifts away within a few thousand beats even at a fixed phase.
-task automatic track_from_set(int ppm);
-  training_to_track("mid", 400, $test$plusargs("master"));
+task automatic track_from_set(int ppm, int rate = 400);
+  training_to_track("mid", rate, $test$plusargs("master"));
   set_swap_in();
   u_interp.offset_ppm = ppm;
   phase_watch_start();
 endtask
 
-task automatic test_track_ppm(string name, int ppm, int track_beats);
+task automatic test_track_ppm(string name, int ppm, int track_beats, int rate = 400);
   int lock_beats;
   test_begin({name, ".trace"});
-  max_cycles = 2 * (STARTUP_BEATS + track_beats);
-  track_from_set(ppm);
+  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + track_beats);
+  track_from_set(ppm, rate);
   phase_guard(name);
   lock_hold(track_beats, TRACK_SETTLE, $sformatf("%0d ppm", ppm), lock_beats);
   error_profile(track_beats, 2048);
@@ -295,6 +295,71 @@ task automatic test_track_drift_long(string name, int intervals, int interval_be
   test_end(name);
 endtask
 
+// The same start-up with the hold left at its reset value, so the slave's
+// first precursor adapts until its loop takes the first decision and is
+// held there. No set is swapped in, so nothing tells the slave where the
+// phase was, and the loop must lock wherever the equalizers settled.
+task automatic test_track_step_unaided(string name, int codes);
+  int lock_beats;
+  test_begin({name, ".trace"});
+  max_cycles = 4 * STARTUP_BEATS;
+  training_line("mid", 400);
+  training_short(PHASE_BEATS);
+  step_write(CLASS_FFE, ROW_TRACK, 24);
+  ctrl_write(ctrl_training(400, 1'b0, 1'b1));
+  stream_start();
+  training_start();
+  phase_guard(name);
+  wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
+  u_interp.phase_step(codes);
+  phase_watch_start();
+  wait_state(`SEC_ST_TRACK, PHASE_BEATS + 16);
+  phase_report("EQUALIZE after the step");
+  phase_watch_start();
+  lock_hold(2 * STEP_SPAN, STEP_SPAN + TRACK_SETTLE, "TRACK", lock_beats);
+  phase_report("TRACK");
+  if (phase_high - phase_low > 16)
+    fail($sformatf("sampling position moved over %0d codes in TRACK", phase_high - phase_low));
+  decisions_clean(STEP_SPAN - TRACK_SETTLE, "TRACK after lock");
+  adapt_finish("live window after tracking");
+  test_end(name);
+endtask
+
+// A far end faster than the loop can follow, from the loaded set in TRACK.
+// STATUS.LOCK must never read 1, and the MSE divergence count, back at its
+// reset thresholds, must end TRACK. The offset is negative, so the far end
+// drifts early and stays inside the cable model's history.
+localparam int FAST_BEATS = 40000;
+
+task automatic test_track_fast(string name, int ppm, int rate);
+  longint unsigned start;
+  bit locked, lost;
+  logic [31:0] status;
+  test_begin({name, ".trace"});
+  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + FAST_BEATS);
+  track_from_set(-ppm, rate);
+  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
+  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+  start = u_sample_source.beats;
+  while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + FAST_BEATS) begin
+    wait_beats(LOCK_POLL);
+    lock_read(locked, lost);
+    if (locked) begin
+      fail($sformatf("STATUS.LOCK read 1 at %0d ppm, %0d beats in", ppm, u_sample_source.beats - start));
+      break;
+    end
+  end
+  $display("%0d ppm: TRACK left %0d beats after the offset began, train_state %s", ppm,
+           u_sample_source.beats - start, state_name(train_state));
+  if (train_state === `SEC_ST_TRACK) fail($sformatf("still in TRACK after %0d beats", FAST_BEATS));
+  wait_cycles(8);
+  mm_read(`SEC_REG_IRQ_STATUS, status);
+  if (!status[`SEC_IRQ_DIVERGE]) fail($sformatf("TRACK left without DIVERGE (IRQ_STATUS %h)", status));
+  if (train_state !== `SEC_ST_IDLE)
+    fail($sformatf("train_state %s after divergence with AUTO_RETRAIN clear", state_name(train_state)));
+  test_end(name);
+endtask
+
 task automatic run_track_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -306,6 +371,12 @@ task automatic run_track_test(string name, output bit found);
     end
     name == "top_track_phase_step": test_track_phase_step(name);
     name == "top_track_step_after_cancel": test_track_step_after_cancel(name, 12);
+    name == "top_track_step_unaided": test_track_step_unaided(name, 12);
+    name == "top_track_ppm_200": test_track_ppm(name, 100, 16384, 200);
+    name == "top_track_fast_2500_400": test_track_fast(name, 2500, 400);
+    name == "top_track_fast_2500_200": test_track_fast(name, 2500, 200);
+    name == "top_track_fast_5000_400": test_track_fast(name, 5000, 400);
+    name == "top_track_fast_5000_200": test_track_fast(name, 5000, 200);
     name == "top_track_drift_long": test_track_drift_long(name, 8, 8192);
     default: found = 1'b0;
   endcase
