@@ -8,7 +8,7 @@ from .check import Run, check
 from .coef import window_words
 from .fixed import pack
 from .params import PAIRS, Build, sec
-from .regs import REG_FFE_INIT, REG_FILT_CFG
+from .regs import OKAY, REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sec_model import random_coefficients
 from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, QUIET, TRACK
 from .trace import Trace, format_trace, parse
@@ -251,6 +251,11 @@ def slave_case(out):
                     (704, INIT), (quiet_again, QUIET), (halt + 4, IDLE), (second_end + 1, INIT)]
     trace.retrain = [7, failed]
     trace.irq = [(0, 0), (failed + 2, 1)]
+
+    # every write a single command answered three cycles on, OKAY but for the refused rate change
+    trace.params["WRITE_RESPONSES"] = 1
+    trace.write_commands = [(c, 1) for c, *_ in trace.writes]
+    trace.write_answers = [(c + 3, SLVERR if c == rate_write else OKAY) for c, *_ in trace.writes]
     return trace
 
 
@@ -619,7 +624,36 @@ def timing_loop_case(out):
     expect(not loop.lock and lost, "an average past twice the window kept lock")
     lost, _ = loop.end_of_cycle(False, True, 5, 256, None)
     expect(loop.code == 5 and loop.count == 0 and not lost, "a master cycle did not load MASTER_CODE")
-    print("timing loop: detector example, filter steps, wrap and lock agree with the hand figures", file=out)
+
+    # a decision with a closed eye clears the count: not taken in EQUALIZE, taken in TRACK
+    from .timing import eye_open
+    expect(eye_open(0b0001, [832, 0, 0, 0], [3, 0, 0, 0], [-1408, 0, 0, 0], [-5, 0, 0, 0]),
+           "the example of the specification has an open eye")
+    expect(not eye_open(0b0001, [3 * 256 + 512, 0, 0, 0], [3, 0, 0, 0], [-1408, 0, 0, 0], [-5, 0, 0, 0]),
+           "a d of 512 on a selected pair leaves the eye open")
+    expect(eye_open(0b0010, [3 * 256 + 512, 0, 0, 0], [3, 0, 0, 0], [-1408, 0, 0, 0], [-5, 0, 0, 0]),
+           "a pair outside the mask closes the eye")
+    loop = TimingLoop()
+    for _ in range(10):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    before = (loop.accumulator, loop.integrator, loop.average)
+    loop.end_of_cycle(True, False, 0, 256, None, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 0 and (loop.accumulator, loop.integrator, loop.average) == before,
+           "a decision not taken in EQUALIZE must clear the count and move nothing else")
+    for _ in range(10):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    loop.end_of_cycle(True, False, 0, 256, 1000, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 0 and loop.integrator == 1000,
+           "a closed eye in TRACK must clear the count and still move the loop")
+    loop = TimingLoop()
+    for _ in range(4097):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    expect(loop.lock, "no lock after the wait")
+    loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
+    lost, _ = loop.end_of_cycle(True, False, 0, 256, None)
+    expect(not loop.lock and lost, "a closed eye in TRACK must drop lock with lock_lost two cycles on")
+    print("timing loop: detector example, filter steps, wrap, lock and the eye term agree with the hand figures",
+          file=out)
 
 
 def timing_records(trace, build, first, last):
@@ -759,6 +793,12 @@ def test_train(out):
             "retrain_req missing": lambda t: t.retrain.pop(),
             "irq a cycle early": lambda t: t.irq.__setitem__(1, (t.irq[1][0] - 1, 1)),
         })
+        if name == "slave":
+            refused = next(i for i, (_, r) in enumerate(trace.write_answers) if r == SLVERR)
+            mutants_fail(trace, TINY, out, {
+                "rate change during a swap answered OKAY": lambda t: t.write_answers.__setitem__(
+                    refused, (t.write_answers[refused][0], OKAY)),
+            })
         if name == "master":
             def changed(address, data_of):
                 def mutate(t):
