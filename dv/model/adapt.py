@@ -243,6 +243,7 @@ class SegmentEngine:
 
         self.timing = TimingLoop()
         self.loop_started = False
+        self.started_changes = [(self.start, False)]
         self.timing_pairs = {}
         self.timing_known = True
         self.kp_before = self.controls.field(sec("REG_TIMING_CFG"), 8, 5)
@@ -476,10 +477,13 @@ class SegmentEngine:
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
             present, open_eye)
         # started(t + 1): a decision taken since the loop last started to run
+        started = self.loop_started
         if not running:
             self.loop_started = False
         elif z is not None:
             self.loop_started = True
+        if self.loop_started != started:
+            self.started_changes.append((cycle + 1, self.loop_started))
         self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
         if not running and master:
             # the master code reloads the whole loop state

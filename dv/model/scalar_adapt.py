@@ -56,7 +56,7 @@ class ScalarAdapt:
     FEXT runs on the unfolded decision."""
 
     def __init__(self, build, beats, x, txsym, writes, timeline, gears, init_entries, swaps, reset_req,
-                 final_state, end, bulk, align, clip_level):
+                 final_state, end, bulk, align, clip_level, started=None):
         self.build = build
         self.thp = bool(build.thp)
         self.pre = build.ffe_pre
@@ -66,6 +66,9 @@ class ScalarAdapt:
         self.txsym = [list(map(int, row)) for row in txsym]
         self.timeline = timeline
         self.timeline_cycles = [c for c, _ in timeline]
+        # started(t) of the timing loop as (cycle, value) changes, from the model's loop
+        self.started = started or [(0, False)]
+        self.started_cycles = [c for c, _ in self.started]
         self.gears = gears
         self.gear_cycles = [c for c, _ in gears]
         self.init_entries = init_entries
@@ -79,6 +82,7 @@ class ScalarAdapt:
         self.overflow = set()
         self.frozen_by = {}
         self.holds = 0
+        self.keeps = 0
         self.landed = {}
         taps = {"echo": build.echo_taps, "next": build.next_taps, "fext": build.fext_taps,
                 "ffe": build.ffe_taps, "dfe": build.dfe_taps}
@@ -210,7 +214,7 @@ class ScalarAdapt:
                 if name == "ffe" and tap == self.pre - 1:
                     for when, held in swap["holds"]:
                         if when < cycle:
-                            value = held
+                            value = held[row]
                 return value >> sec("GUARD_W")
         return self.history[name].at(cycle)[tap][row] >> sec("GUARD_W")
 
@@ -400,12 +404,19 @@ class ScalarAdapt:
             if entry + 4 < cut:
                 events.append((entry + 4, 3, self._init_ffe_dfe))
 
-        # first precursor hold, enabled in t and landing at the end of t + 1 with the value of t + 1
+        # first precursor hold, on in t + 1 from the controls of t, landing at the end of t + 1
+        # with VALUE of t + 1, or with SOURCE set the tap's own value of t + 1
         for t in range(self.t0[0] if self.t0 else 0, last):
             state = self.state(t)
             master = self.word(sec("REG_CTRL"), t) >> sec("CTRL_MASTER") & 1
             hold = self.word(sec("REG_FFE_HOLD"), t)
-            if state in (sec("ST_EQUALIZE"), sec("ST_TRACK")) and not master and hold >> 31 & 1:
+            source = hold >> 30 & 1
+            started = self.started[bisect.bisect_right(self.started_cycles, t) - 1][1]
+            if state in (sec("ST_EQUALIZE"), sec("ST_TRACK")) and not master and hold >> 31 & 1 and \
+                    (not source or started):
+                if source:
+                    events.append((t + 1, 2, lambda w: self._hold(w, None)))
+                    continue
                 value = self.word(sec("REG_FFE_HOLD"), t + 1) & 0x3FFFF
                 value = (value - (1 << 18) if value >> 17 else value) << sec("GUARD_W")
                 events.append((t + 1, 2, lambda w, v=value: self._hold(w, v)))
@@ -447,12 +458,19 @@ class ScalarAdapt:
 
     def _hold(self, landing, value):
         self.holds += 1
+        tap = self.pre - 1
+        if value is None:
+            self.keeps += 1
+            row = list(self.history["ffe"].at(landing)[tap])
+        else:
+            row = [value] * len(self.history["ffe"].banks[-1][tap])
+
         def change(bank):
-            bank[self.pre - 1] = [value] * len(bank[self.pre - 1])
+            bank[tap] = row[:]
         self.history["ffe"].land(landing, change)
         for swap in self.swaps:
             if swap["write"] < landing < swap["end"]:
-                swap["holds"].append((landing, value))
+                swap["holds"].append((landing, row))
 
     def _commit(self, landing, swap):
         for name, bank in swap["new"].items():
@@ -460,7 +478,7 @@ class ScalarAdapt:
             if name == "ffe":
                 for when, held in swap["holds"]:
                     if when <= landing:
-                        new[self.pre - 1] = [held] * len(new[self.pre - 1])
+                        new[self.pre - 1] = held[:]
 
             def change(live, new=new):
                 for tap in range(len(live)):

@@ -824,6 +824,11 @@ def test_train(out):
 SMALL = Build(echo_taps=16, next_taps=8, fext_taps=6, ffe_taps=6, ffe_pre=2, dfe_taps=7)
 
 
+def hold_word(value, source):
+    """FFE_HOLD with ENABLE and the given SOURCE."""
+    return value & 0x3FFFF | 1 << 31 | source << 30
+
+
 def random_adapting_trace(build, rng, rate, master):
     """A run that trains with random steps, freezes from every source, restarts and swaps."""
     trace = new_trace(build)
@@ -839,7 +844,8 @@ def random_adapting_trace(build, rng, rate, master):
              (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF),
              (sec("REG_MSE_CFG"), int(rng.integers(6, 9))),
              (sec("REG_CLIP_CFG"), 200 | int(rng.integers(1, 12)) << 16),
-             (sec("REG_FFE_HOLD"), int(rng.integers(-3000, -100)) & 0x3FFFF | 1 << 31)]
+             # the runs at 200 MBd keep the live value, those at 400 MBd hold VALUE
+             (sec("REG_FFE_HOLD"), hold_word(int(rng.integers(-3000, -100)), int(rate == 200)))]
     # gentle canceller steps in CANCEL, so that its check passes often enough
     # canceller steps coarse enough for CANCEL to pass, the rest fine enough not to diverge
     cancel = [int(rng.integers(7 + g, 9 + g)) for g in range(4)]
@@ -918,7 +924,7 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
     engine = run.engines[0]
     reference = ScalarAdapt(build, cycles, x, txsym, trace.writes, engine.timeline, engine.gears,
                             engine.init_entries, [(s["write"], s["swap_class"]) for s in run.swaps], trace.reset_req_at,
-                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200)
+                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.started_changes)
     reference.run()
     wrong = []
     for n in range(engine.decisions):
@@ -953,7 +959,8 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
         print(f"{label}: {folds} unfolded decisions outside PAM16, {wraps} precoded values past level 15", file=out)
         expect(folds > 0 and wraps > 0, f"{label}: the run never folded or never wrapped")
     print(f"{label}: {engine.decisions} decisions and every live word agree; states {states}, "
-          f"INIT entries {len(engine.init_entries)}, swaps {len(run.swaps)}, holds {reference.holds}, "
+          f"INIT entries {len(engine.init_entries)}, swaps {len(run.swaps)}, holds {reference.holds} "
+          f"({reference.keeps} of the live value), "
           f"updates {reference.landed}, "
           f"frozen decisions by {reference.frozen_by}", file=out)
     return states, reference
@@ -964,6 +971,7 @@ def test_adapt(out):
     seen_states = set()
     frozen = set()
     holds = 0
+    keeps = 0
     thp = SMALL.with_params(thp=1)
     for seed, rate, master, build in ((1, 400, 1, SMALL), (2, 200, 0, SMALL), (3, 400, 0, SMALL), (4, 200, 1, SMALL),
                                       (5, 400, 1, thp), (6, 200, 0, thp)):
@@ -974,9 +982,11 @@ def test_adapt(out):
         seen_states.update(states)
         frozen.update(reference.frozen_by)
         holds += reference.holds
+        keeps += reference.keeps
     expect({CANCEL, EQUALIZE, TRACK} <= seen_states, f"the runs never adapted in every state: {seen_states}")
     expect(frozen == {"FREEZE", "swap", "reset_req", "clip"}, f"freeze sources seen: {sorted(frozen)}")
     expect(holds > 0, "the first precursor hold never acted")
+    expect(keeps > 0, "no hold kept the tap's own live value")
 
 
 # model_filtered: the canceller gradient through the FFE
