@@ -359,9 +359,12 @@ written Qm.f has f fraction bits and m + f bits in all, sign included.
    * - DFE and FEXT coefficient
      - 18
      - Q4.14 per level unit
-   * - THP precoder coefficient
+   * - THP precoder and training feedback coefficient
      - 18
      - Q4.14
+   * - training feedback product ``9 * Q`` (THP build)
+     - 23
+     - Q9.14
    * - DFE tail (taps 5 to 24) and FEXT tail (lags 5 to 17)
      - 28
      - Q14.14, cannot overflow
@@ -497,15 +500,13 @@ decision after reset)::
     fext_p(n) = sum_{q != p} sum_{l=2}^{17} X_pq[l-2] * u_q(n - l)
     z_p(n)    = y_p(n) - fext_p(n)                     (Q16.14, exact)
 
-The fold brings z into the range -16 to 16 with the modulo count k, which
-saturates at -2 and 2. Decisions, soft value and error are then taken on the
-folded value f, on the constellation the sequencer selects as in the DFE
-build::
+On PAM16 the fold brings z into the range -16 to 16 with the modulo count
+k, which saturates at -2 and 2. Decisions, soft value and error are then
+taken on the folded value f::
 
     k      = clamp((z + 2^18) >>> 19, -2, 2)
     f      = z - k * 2^19                          (Q16.14)
-    PAM16: index = clamp((f >>> 15) + 8, 0, 15)
-    PAM2:  index = 12 if f >= 0 else 3
+    index  = clamp((f >>> 15) + 8, 0, 15)
     a      = 2 * index - 15
     u      = a + 32 * k
     soft   = sat16((f + 2^5) >>> 6)                 (Q8.8)
@@ -519,6 +520,17 @@ gives index 0 or 15. The soft value and the error come from that f by the
 same formulas and saturate only where sat16 clips. For example, z = 17.5
 gives k = 1, f = -14.5, a = -15, u = 17, a soft value of -14.5 and an error
 of 0.5, and z = 100 gives k = 2, f = 36, a = 15, u = 79 and an error of 21.
+
+A PAM2 decision (EQUALIZE and EXCHANGE, see `What the state drives`_) is
+not folded, because the partner's precoder is still off and its symbols
+carry no modulo. It subtracts the training feedback term of the next
+section and takes k = 0::
+
+    z_p(n) = y_p(n) - fext_p(n) - tfb_p(n)         (Q16.14, exact)
+    f      = z,  k = 0
+    index  = 12 if z >= 0 else 3                   (a = 9 or -9, u = a)
+
+with soft value and error from f by the formulas above.
 
 ``m_decision`` carries the folded decision (the index of a and the soft value
 of f) and ``slc_error`` carries e. ``dec_level`` carries u, which feeds
@@ -534,6 +546,67 @@ lags 5 to 17 multiplies u directly (26-bit products, Q12.14) into a 30-bit
 tail (Q16.14). Table and chain timing, the cycles in which each lag uses its
 coefficient and the swap wavefront are those of the DFE build. Decisions keep
 the latency of `Latency`_.
+
+Training feedback filter (THP build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ends of a link are this block, so each end computes the precoder set
+that its partner needs, from its own receiver. The partner's precoder is
+cleared at INIT and sends plain PAM2 through EQUALIZE. In EQUALIZE and
+EXCHANGE our receiver runs a 24-tap feedback filter on its PAM2 decisions
+behind the FFE, with coefficients ``Q_p[k-1]`` (Q4.14, k from 1 to
+``SEC_THP_TAPS``), adapted like a DFE. The postcursors that it learns to
+cancel are exactly the ones the partner's precoder must take off, so at the
+end of EQUALIZE the set Q, in the precoder's coefficient format, is the
+partner's precoder set. With ``b_p(n) = 9`` if ``u_p(n) >= 0`` and -9
+otherwise (so +9 before the first decision after ``reset``)::
+
+    tfb_p(n) = sum_{k=1}^{24} Q_p[k-1] * b_p(n - k)      (exact)
+
+The sign of every decision is used, also of decisions from before EQUALIZE,
+so the first 24 decisions of EQUALIZE see the signs of the PAM16 decisions
+that preceded them. ``9 * Q`` is an 18-bit value shifted by three and added
+to itself, so the filter has no multiplier. The terms enter the slicer in
+the cycles of the DFE build's taps: tap 1 uses Q as it stands in cycle
+``T0(n + 8) + 9``, tap 2 in ``T0(n + 8) + 8``, taps 3 and 4 in
+``T0(n + 8) + 7``, and tap k from 5 on in ``T0(n - k + 8) + 11``. Tap 1
+closes in one cycle as a choice between the two candidates ``z ± 9 * Q_p[0]``,
+which the sign of the registered previous decision selects.
+
+The filter adapts as given in `Adaptation`_ and only in EQUALIZE. INIT
+clears it together with the live precoder. From the second cycle of
+EXCHANGE the set holds the value of the last EQUALIZE update and does not
+change until the next INIT. The set is read over the management port in the
+live window (offset ``0xD80``, see `Address map`_). ``STATUS.SET_READY`` and
+``IRQ_STATUS.SET_READY`` flag it as `Exchange and link-wide TRACK entry
+(THP build)`_ gives.
+
+FEXT on the rebuilt partner sequence (THP build, planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This section describes a change that the RTL and the reference model do not
+carry yet. Until it lands, FEXT in the THP build runs on u as given above.
+
+In TRACK the through path carries ``u = (1 + B) v``, where v is the
+partner's precoded sequence and B its precoder set, but FEXT couples the
+partner's line signal v. A FEXT filter on u has to learn ``F / (1 + B)``, a
+tail that 16 lags cannot hold. The partner's set B of pair q is the
+training feedback set ``Q_q`` that we computed ourselves, so we rebuild the
+partner's v from our own decisions with the precoder recursion::
+
+    w_q(n) = mod32(u_q(n) - sum_{k=1}^{24} Q_q[k-1] * w_q(n - k))    (Q5.5)
+
+computed as `Transmit`_ computes v, with the same one-cycle loop through
+tap 1, and with ``w_q`` taken as 0 before the first TRACK decision. FEXT
+and its adaptation then take w in place of u, and the timing detector keeps
+u. Because w is a 10-bit value and not a level, the short lags cannot be
+level tables. ``w_q(n)`` is registered in cycle ``T0(n + 8) + 12``, its
+product with a coefficient takes one more cycle, and the last FEXT add of
+the slicer is its second stage in ``T0(n + 8) + 9``. At 400 MBd the first
+lag that reaches it is therefore 4, so the THP build's FEXT moves to lags 4
+to 19: lag 4 as three product registers added in the second stage, lags 5
+to 19 as the transposed chain whose head enters the same stage. The FEXT
+window index becomes ``16 * (3 * p + s) + (l - 4)`` in that build.
 
 These unit boundaries differ from the DFE build. Everywhere else in
 `Unit boundaries`_ the THP build reads v for a transmit symbol and u for a
@@ -559,7 +632,7 @@ decision.
      - 4 x 8 bits, u
    * - ``dfe_init``, ``dfe_upd_*``
      - act on the live DFE
-     - no effect
+     - act on the training feedback filter, updates only from EQUALIZE
 
 Transmit
 ~~~~~~~~
@@ -570,8 +643,14 @@ THP build it carries the precoded value::
     v_p(m) = mod32(a_p(m) - sum_{k=1}^{24} P_p[k-1] * v_p(m - k))
 
 computed exactly in Q5.19 and truncated to Q5.5 before the modulo. The modulo
-maps to the range -16 to 16 - 1/32 by dropping the high bits, so nothing in
-the precoder saturates and ``OVF_THP`` is never set. A quiet beat sends
+maps to the range -16 to 16 - 1/32 by dropping the high bits. Nothing in the
+precoder can saturate. Every product and the sum are exact in Q5.19, and
+the hardware keeps them modulo 2^24, which holds every bit from 2^-19 up to
+the sign of v. A sum taken modulo 2^24 and then modulo 32 equals the exact
+sum modulo 32, so an intermediate wrap never changes v, and a wider
+accumulator would only carry bits that the modulo drops.
+``IRQ_STATUS.OVF_THP`` therefore reports the training feedback filter
+instead, whose coefficient update can saturate. A quiet beat sends
 v = 0, and 0 enters the precoder history. ``reset`` clears that history, so
 ``v_p(m - k)`` reads 0 for a beat before the first one after ``reset``.
 
@@ -650,6 +729,16 @@ resumes after it unless frozen for another reason. Level tables of the DFE
 and FEXT short lags belong to the bank and are exchanged with it, so no
 decision mixes table and coefficient from two sets.
 
+In the THP build a precoder swap can also be armed, with ``CMD.ARM`` in
+EXCHANGE, to act at the first beat of TRACK. It is then a precoder-only
+swap with its own start. With L the last beat of EXCHANGE and TRACK entered
+(see `Exchange and link-wide TRACK entry (THP build)`_), ``S = L + 1``,
+``STATUS.PRECODER_ARMED`` falls and ``STATUS.SWAP_PENDING`` rises in cycle
+``T0(L) + 1``, the first cycle of TRACK, ``swap_mark`` marks beat S, and the
+swap ends in cycle ``T0(S) + SEC_TXDAC_LAT`` as above, with
+``IRQ_STATUS.SWAP_DONE``. Everything that holds while ``SWAP_PENDING`` is
+high holds for it too, so adaptation is frozen for those few cycles.
+
 Start-up sequence
 -----------------
 
@@ -683,12 +772,18 @@ Start-up sequence
    * - 5
      - TRACK
      - PAM16 (modulo PAM16 in the THP build), everything tracks
+   * - 6
+     - EXCHANGE
+     - THP build only: the partner still sends PAM2, the slicer decides PAM2
+       with the frozen training feedback set, software carries the set
+       across the link, no adaptation
 
 Two linked ports each need a turn with a silent partner. The master
 (``CTRL.MASTER`` set) runs INIT, CANCEL, QUIET, EQUALIZE and TRACK, the slave
 INIT, QUIET, CANCEL, EQUALIZE and TRACK, so both turns fit before EQUALIZE
-and the partner follows the same timeline. In slave mode the timing loop
-acquires in EQUALIZE, as soon as the equalizers have opened the eye, and
+and the partner follows the same timeline. The THP build runs EXCHANGE
+between EQUALIZE and TRACK. The DFE build never enters it. In slave mode the
+timing loop acquires in EQUALIZE, as soon as the equalizers have opened the eye, and
 tracks in TRACK as `Timing recovery`_ gives. In master mode ``phase_code``
 carries ``PHASE_CFG.MASTER_CODE``.
 
@@ -700,7 +795,8 @@ below is the value ``train_state`` shows in cycle t. A phase entered in cycle
 P covers the beats with ``T0 >= P``, numbered 0, 1, 2 and so on. It ends
 with its beat ``LEN - 1`` and the next state is shown from the cycle after
 that beat. LEN is ``8 + SEC_FLUSH`` for INIT, ``CANCEL_LEN`` for CANCEL and
-QUIET and ``EQUALIZE_LEN`` for EQUALIZE, read in the cycle of each beat, and
+QUIET, ``EQUALIZE_LEN`` for EQUALIZE and ``EXCHANGE_LEN`` for EXCHANGE, read
+in the cycle of each beat, and
 a LEN of 0 counts as 1. A LEN lowered below the beats already counted ends
 the phase at its next beat. TRACK and IDLE do not end by themselves, and a
 HALT in IDLE starts IDLE anew.
@@ -715,8 +811,8 @@ runs to the end of the phase. The gear is 0 in the first cycle of every
 phase, and in the cycle after beat b it is the gear of beat b + 1. For
 example, with L = 1,024 gear 1 starts at beat 1,024, gear 2 at 3,072 and gear
 7 at 130,048. A later write to ``GEAR_LEN_h`` acts from the next phase with
-that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET) keep gear
-0.
+that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET,
+EXCHANGE) keep gear 0.
 
 Entering and leaving training
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -766,7 +862,7 @@ three are 0 after ``reset`` and in every cycle in which the state is INIT.
    * - ``M_p`` (MSE)
      - ``e_p(n)^2`` (Q16.16)
      - decision n whose error is on ``slc_error`` in a cycle
-       ``T0(n + 8) + 12`` whose state is IDLE, EQUALIZE or TRACK
+       ``T0(n + 8) + 12`` whose state is IDLE, EQUALIZE, EXCHANGE or TRACK
      - ``T0(n + 8) + 15``
    * - ``Araw_p``
      - ``(2 * t_p(j))^2`` (Q26.6)
@@ -797,8 +893,9 @@ Checks and events
 CANCEL passes if ``Ares_p * 2^CANCEL_CHECK.SHIFT < Araw_p`` for every pair,
 and EQUALIZE passes if ``MSE_p < MSE_EQ_THRESH`` for every pair, each with
 the values held in the cycle of the phase's last beat. A phase that passes
-goes on to the next, and EQUALIZE to TRACK. A failed check sets
-``IRQ_STATUS.TRAIN_FAIL`` and restarts as above.
+goes on to the next, and EQUALIZE to TRACK (to EXCHANGE in the THP build).
+A failed check sets ``IRQ_STATUS.TRAIN_FAIL`` and restarts as above. The
+end of EXCHANGE is checked as the next section gives.
 
 In TRACK (the state of cycle ``T0(n + 8) + 15``) each pair counts the
 decisions in a row whose update leaves ``MSE_p`` above ``MSE_DIV_THRESH``. The count is kept in the cycle
@@ -816,10 +913,63 @@ What the state drives
 
 A beat m is quiet, and carries level 0 into ``m_txdac`` and the transmit
 history, if ``CTRL.QUIET`` is set or the state is QUIET in cycle ``T0(m)``.
-Decision n is taken on the PAM2 constellation if the state is EQUALIZE in
-cycle ``T0(n + 8) + 10``, and on PAM16 otherwise. The sequencer's share in
-adaptation (which classes run, their steps, the error source and the
-initialization writes) is given in `Adaptation`_.
+Decision n is taken on the PAM2 constellation if the state is EQUALIZE or
+EXCHANGE in cycle ``T0(n + 8) + 10``, and on PAM16 otherwise. In the THP
+build a PAM2 decision subtracts the training feedback term and is not
+folded, and a PAM16 decision is folded by the modulo slicer without it, so
+our modulo slicer takes over at the decision of the first beat of TRACK.
+The partner's first precoded symbol reaches us one line delay later, and
+the decisions in between are as wrong as those at the PAM2 to PAM16 switch
+of the DFE build. The sequencer's share in adaptation (which classes run,
+their steps, the error source and the initialization writes) is given in
+`Adaptation`_.
+
+Exchange and link-wide TRACK entry (THP build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ends of a THP link need the set that the other computed. EQUALIZE
+ends, if its check passes, in EXCHANGE, which lasts ``EXCHANGE_LEN`` beats.
+From the second cycle of EXCHANGE the training feedback set is final,
+``STATUS.SET_READY`` reads 1 and ``IRQ_STATUS.SET_READY`` reads 1 (the
+event is taken in the first cycle of EXCHANGE, like ``TRAIN_DONE``).
+In the THP build ``STATUS.SET_READY`` reads 1 in every cycle whose previous
+cycle has the state EXCHANGE or TRACK, and in the DFE build it reads 0.
+Software then does this at each end:
+
+#. reads the set of 96 words from the live window at ``0xD80``,
+#. hands it to the partner's software (the PCS's coefficient exchange,
+   outside the block), which writes it into the partner's shadow precoder
+   window and arms the partner's swap with ``CMD.ARM``,
+#. sets ``LINK.PARTNER_ARMED`` once the partner reports its swap armed.
+
+TRACK entry is decided at the last beat L of EXCHANGE, in cycle ``T0(L)``,
+the same way at both ends. If ``STATUS.PRECODER_ARMED`` and
+``LINK.PARTNER_ARMED`` are both set in that cycle, TRACK is shown from
+``T0(L) + 1``, ``TRAIN_DONE`` is set as usual and the armed swap starts as
+`Coefficient banks and the swap`_ gives, so ``v_p(m)`` carries the
+partner's set from beat ``L + 1``. Otherwise the end of EXCHANGE counts as
+a failed check: ``IRQ_STATUS.TRAIN_FAIL`` is set, the sequencer restarts
+with ``retrain_req``, and the partner, taken along by its PCS, restarts at
+the same symbol of the timeline. For example, if one end's software arms
+late, that end fails its own check for want of its own arm and the other
+for want of ``PARTNER_ARMED``, and both train again from INIT.
+
+``CMD.ARM`` judged in cycle w (see `Management port`_) and accepted sets
+``STATUS.PRECODER_ARMED`` from w + 1. The armed swap takes the shadow
+precoder bank as it stands when the swap starts, and while it is armed the
+shadow precoder window refuses writes. ``PRECODER_ARMED`` is cleared at the
+end of every cycle in which the state is INIT or IDLE, so a retrain, a rate
+change, a HALT or a failed check cancels an armed swap that has not started,
+and at the end of cycle ``T0(L)`` when the swap starts.
+``LINK.PARTNER_ARMED`` is cleared at the end of every cycle in which the
+state is INIT, and a write that takes effect in such a cycle is lost.
+
+In EXCHANGE nothing adapts (EXCHANGE has no row in the step table), the
+partner still sends PAM2 and our decisions are PAM2 with the frozen training
+feedback set. The timing loop runs and the first precursor hold applies as
+in EQUALIZE (see `Timing recovery`_), so a slave keeps its phase through the
+exchange. The MSE monitor takes the EXCHANGE errors, and divergence is
+counted only in TRACK.
 
 Adaptation
 ----------
@@ -865,6 +1015,10 @@ change as follows, each result saturated to 24 bits:
      - decision m
      - ``sgn(e_p(m))``
      - ``B_p[k-1] += d * Δ(â_p(m - k))``
+   * - training feedback of pair p, tap k (THP build)
+     - decision m
+     - ``sgn(e_p(m))``
+     - ``Q_p[k-1] += d * Δ(b_p(m - k))``
 
 A canceller error ``ef_p(j)`` is the residual ``r_p(j)`` when the state is CANCEL in
 the update's decision cycle, and otherwise the slicer error, filtered if
@@ -913,7 +1067,8 @@ that its expectation is exact::
 
 where x is the regressor as an integer and P puts one regressor LSB on one LSB
 of the live coefficient: 17 for echo and NEXT (12 in the THP build, whose
-regressor is the precoded value with 5 fraction bits), 20 for FEXT and DFE,
+regressor is the precoded value with 5 fraction bits), 20 for FEXT, DFE and
+the training feedback filter,
 and 18 for the FFE, whose regressor is the residual (Q13.3). ρ is the dither
 word of the updater, defined below. Plain truncation of ``(x * 2^P) >>> s``
 would move a tap by 0 for every positive regressor and by -1 LSB for every
@@ -943,7 +1098,7 @@ The word advances by 20 such steps at the end of every cycle in which it is
 used, so that consecutive uses see fresh bits. A word is used in a cycle in
 which its updater makes an update (canceller and FEXT chains, DFE) or forms a
 step (FFE) with ``P < s < 31``. Every entry of a group update, and every DFE
-tap of a pair, takes the same ρ in one update. ``reset`` loads updater i with
+or training feedback tap of a pair, takes the same ρ in one update. ``reset`` loads updater i with
 ``(40503 * (i + 1)) mod 2^20``. INIT, a swap and a freeze leave the words
 alone.
 
@@ -962,6 +1117,8 @@ alone.
      - 28 + p
    * - DFE of pair p (DFE build)
      - 32 + p
+   * - training feedback filter of pair p (THP build)
+     - 36 + p
 
 A dither word costs 20 flops and an exclusive-or network for the 20 steps per
 updater, and every tap of a group update gets one adder of the regressor
@@ -1000,7 +1157,9 @@ Which classes run
 
 An update is made only if, in its decision cycle, the state is CANCEL,
 EQUALIZE or TRACK, the class shift is not 31, and adaptation is not frozen.
-QUIET adapts nothing. Adaptation is frozen in cycle t, and
+QUIET and EXCHANGE adapt nothing. The training feedback filter of the THP
+build uses the DFE class (4), and it is updated where a DFE update would be
+made, but only if the state is EQUALIZE in the decision cycle. Adaptation is frozen in cycle t, and
 ``STATUS.FROZEN`` reads 1, while any of these holds in t:
 
 * ``CTRL.FREEZE`` is set (from the cycle its write takes effect),
@@ -1019,7 +1178,7 @@ regressor holds that sample when HOLDOFF is at least 32. While a snapshot
 is captured, updates of the captured pair's echo are dropped as
 `Diagnostics packets`_ gives.
 
-While the state is EQUALIZE or TRACK, ``CTRL.MASTER`` is clear and
+While the state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear and
 ``FFE_HOLD.ENABLE`` is set in cycle t, the first precursor tap (tap
 ``FFE_PRE - 1``) of every pair is set to ``FFE_HOLD.VALUE`` of cycle t + 1
 with zero guard bits at the end of cycle t + 1, and no update or exchange
@@ -1055,7 +1214,7 @@ of cycle W is seen by every use in cycle W + 1 or later.
      - ``n mod 8``
      - ``T0(n + 8) + 12``
      - G + 3
-   * - FFE, DFE
+   * - FFE, DFE, training feedback
      - decision m
      - every tap
      - ``T0(m + 8) + 12``
@@ -1088,6 +1247,9 @@ level tables through the table, which follows its coefficient):
    * - FEXT lag l from 5
      - ``T0(n - l + 13) + 6``
 
+Training feedback tap k of the THP build uses its coefficient in the cycle
+of DFE tap k.
+
 With one cycle per beat, for example, an FFE update from decision m lands at
 the end of ``T0(m + 21)`` and is used first by tap k for output
 ``m + 8 + k``. The update pipelines are drained within three cycles of the
@@ -1100,7 +1262,8 @@ INIT, entered in cycle I, writes zero to group g of every live echo, NEXT
 and FEXT chain at the end of cycle ``I + 4 + g`` for g from 0 to 7, and at the
 end of cycle I + 4 sets every live FFE to ``FFE_INIT.VALUE`` of cycle I + 4
 at the main tap (tap ``FFE_PRE``, zero guard bits) and zero elsewhere, clears the live
-DFE and, in the THP build, the live precoder. No update is decided in INIT,
+DFE and, in the THP build, the live precoder and the training feedback
+filter. No update is decided in INIT,
 and updates decided before it land by I + 2. The guard bits of every
 initialized coefficient are zero. The writes are made as scheduled even if
 the state leaves INIT before them, and an INIT entered again (a START during
@@ -1130,7 +1293,7 @@ do not see the phase move. In master mode the partner recovers our clock and
 ``phase_code`` holds ``PHASE_CFG.MASTER_CODE``.
 
 The loop runs in cycle t, written run(t), when ``CTRL.MASTER`` is clear and
-the state is EQUALIZE or TRACK in t. This is the condition of the
+the state is EQUALIZE, EXCHANGE or TRACK in t. This is the condition of the
 first-precursor hold in `Which classes run`_. A freeze of adaptation does not
 stop the loop.
 
@@ -1164,7 +1327,8 @@ A sample taken late makes z negative on average, and the loop then lowers the
 code. With a raised-cosine pulse of 25 % roll-off and random PAM16 on all four
 pairs, z averages about -1,280 per code of late sampling near the optimum.
 
-In EQUALIZE the loop takes decision n only if its eye is open, which means
+In EQUALIZE and EXCHANGE the loop takes decision n only if its eye is open,
+which means
 that ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512,
 two levels) for every pair set in ``TIMING_CFG.PAIRS``, as read for decision
 n. The state is the one of the update cycle U (see below). A decision with a
@@ -1261,7 +1425,8 @@ also updates S and C, with A and X as they stand in U::
 one-cycle event, and ``IRQ_STATUS.LOCK_LOST`` reads 1 from the cycle after
 it. The wait keeps the empty average of a new acquisition from claiming lock,
 and the doubled window on the way out keeps detector noise from toggling the
-bit. Because C counts only decisions with an open eye in EQUALIZE, a slave
+bit. Because C counts only decisions with an open eye in EQUALIZE and
+EXCHANGE, a slave
 whose equalizers have not opened the eye does not claim lock there. At the
 reset window of 256 (one level squared) and the slope above, lock is taken
 with an average phase error below 0.2 code and kept below 0.4 code.
@@ -1371,8 +1536,19 @@ Responses
    * - ``CMD`` with ``CAPTURE`` while a swap or a capture runs
      - SLAVEERROR
      - none
+   * - ``CMD`` with ``SWAP`` while ``STATUS.PRECODER_ARMED`` is set
+     - SLAVEERROR
+     - none
+   * - ``CMD`` with ``ARM`` in the DFE build, or with a state other than
+       EXCHANGE, or while a swap or an initialization runs
+     - SLAVEERROR
+     - none
+   * - write of the shadow precoder window while
+       ``STATUS.PRECODER_ARMED`` is set
+     - SLAVEERROR
+     - none
    * - ``CMD`` with more than one of ``START``, ``HALT``, ``SWAP``,
-       ``CAPTURE``
+       ``CAPTURE``, ``ARM``
      - SLAVEERROR
      - none
    * - command accepted under the allowance after ``reset_req`` rose
@@ -1394,6 +1570,16 @@ counts as running from the cycle before it shows, so a ``SWAP`` judged in
 the first cycle after ``reset`` with ``CTRL.AUTO_START`` set, or in the cycle
 in which a restart that waited for a swap fires (to INIT or to IDLE),
 answers SLAVEERROR.
+
+``ARM`` is judged like ``SWAP``, in cycle w = e - 3, against the state of
+that cycle, so it answers SLAVEERROR unless the state in w is EXCHANGE, and
+also while ``SWAP_PENDING`` is high, one to three cycles after an accepted
+``START``, and in the cycles in which a ``SWAP`` would be refused for a
+coming INIT. An ``ARM`` while already armed answers OKAY and changes
+nothing. A window write beat is refused for the armed swap if
+``PRECODER_ARMED`` is set in the cycle it is judged (e - 3 of that beat), so
+a write to the shadow precoder window in a later command than the accepted
+``ARM`` answers SLAVEERROR, and one in an earlier command is written.
 
 A write burst answers SLAVEERROR if any of its beats does, and its other beats
 still take effect. A read burst carries the response of each beat with that
@@ -1482,11 +1668,16 @@ Inside each window, at offset:
    * - ``0xD00`` to ``0xD5F``
      - THP precoder (THP build only)
      - 24 * p + (k - 1)
+   * - ``0xD80`` to ``0xDDF``
+     - training feedback set, live window only (THP build only)
+     - 24 * p + (k - 1)
 
 p is the victim pair, k the tap and l the FEXT lag. The aggressor slot s
 numbers the three other pairs in increasing order (victim 1 has aggressors
 0, 2, 3 in slots 0, 1, 2). The window of a filter the build lacks is
-unmapped. With reduced tap counts each filter keeps its offset and stride
+unmapped. The training feedback set has no shadow bank, so its offsets are
+unmapped in the shadow window, and in the live window they are read-only
+like every live word. With reduced tap counts each filter keeps its offset and stride
 (``SEC_*_TAPS`` at full size) and the words past its tap count are unmapped.
 
 Registers
@@ -1650,6 +1841,13 @@ ignore writes.
      - CMD
      - 0
      - start an echo snapshot as ``CAPTURE_CFG`` says
+   * -
+     -
+     - 7
+     - ARM
+     - CMD
+     - 0
+     - arm a precoder swap for the first beat of TRACK (THP build, EXCHANGE)
    * - 0x006
      - STATUS
      - 0
@@ -1685,6 +1883,20 @@ ignore writes.
      - RO
      - 0
      - adaptation is frozen now, for any reason
+   * -
+     -
+     - 5
+     - SET_READY
+     - RO
+     - 0
+     - the training feedback set is frozen and readable (THP build)
+   * -
+     -
+     - 6
+     - PRECODER_ARMED
+     - RO
+     - 0
+     - a precoder swap is armed for the first beat of TRACK (THP build)
    * -
      -
      - 10:8
@@ -1754,7 +1966,7 @@ ignore writes.
      - OVF_THP
      - W1C
      - 0
-     - precoder saturated
+     - training feedback update saturated (THP build)
    * -
      -
      - 12
@@ -1797,9 +2009,17 @@ ignore writes.
      - W1C
      - 0
      - timing loop integrator saturated
+   * -
+     -
+     - 18
+     - SET_READY
+     - W1C
+     - 0
+     - the training feedback set was frozen at the end of EQUALIZE (THP
+       build)
    * - 0x009
      - IRQ_ENABLE
-     - 17:0
+     - 18:0
      - ENABLE
      - RW
      - 0
@@ -1966,6 +2186,20 @@ ignore writes.
      - RW
      - 04000
      - beats of gear 0 in TRACK
+   * - 0x04D
+     - EXCHANGE_LEN
+     - 19:0
+     - LEN
+     - RW
+     - 02000
+     - symbols in EXCHANGE (THP build)
+   * - 0x04E
+     - LINK
+     - 0
+     - PARTNER_ARMED
+     - RW
+     - 0
+     - software has seen the partner's precoder swap armed, cleared by INIT
    * - 0x050
      - TIMING_CFG
      - 3:0
@@ -2158,6 +2392,14 @@ Where requests meet
        ``irq`` two to four cycles later
    * - W1C write and a new event on one bit in one cycle
      - the bit stays set
+   * - ``LINK`` write taking effect in a cycle whose state is INIT
+     - ``PARTNER_ARMED`` is cleared, the write is lost
+   * - retrain, rate change or ``HALT`` while a precoder swap is armed
+     - the armed swap is cancelled in the first cycle of INIT or IDLE and
+       never starts
+   * - ``ARM`` and the last beat of EXCHANGE
+     - an ``ARM`` judged in cycle ``T0(L)`` or later is too late, the
+       exchange fails and training restarts
    * - WC write and a clip in one cycle
      - the counter becomes 0 and the clip is lost
 
@@ -2408,6 +2650,33 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_csr
      - any
      - one-cycle events, lock lost while the loop runs and integrator saturated
+   * - ``train_state``
+     - sec_train
+     - sec_slicer (THP build)
+     - as held
+     - a training feedback update enabled in cycle G + 1 is made only if the
+       state was EQUALIZE in G
+   * - ``precoder_armed``, ``partner_armed``
+     - sec_csr
+     - sec_train
+     - as held
+     - ``STATUS.PRECODER_ARMED`` and ``LINK.PARTNER_ARMED``
+   * - ``exchange_pass``
+     - sec_train
+     - sec_csr
+     - ``T0(L)``
+     - one-cycle pulse at the last beat L of EXCHANGE when TRACK follows,
+       which starts the armed precoder swap
+   * - ``set_ready``, ``set_ready_event``
+     - sec_train
+     - sec_csr
+     - as held, first cycle of EXCHANGE
+     - ``STATUS.SET_READY`` and the event of ``IRQ_STATUS.SET_READY``
+   * - ``ovf_train``
+     - sec_slicer
+     - sec_csr
+     - any
+     - saturated training feedback update, ``IRQ_STATUS.OVF_THP``
 
 The adapter numbers the errors on ``slc_error`` from the first
 ``m_decision`` beat after ``reset``, which carries decision -8, and a sample
