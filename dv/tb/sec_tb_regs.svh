@@ -67,7 +67,7 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, 32'h0001_0000, 32'h00ff_ffff);
   reg_add(`SEC_REG_DIV_COUNT, "DIV_COUNT", REG_RW, 32'h0000_1000, 32'h000f_ffff);
   reg_add(`SEC_REG_MSE_CFG, "MSE_CFG", REG_RW, 32'h0000_000a, 32'h0000_000f);
-  reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'h8000_0000, 32'h8003_ffff);
+  reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'hc000_0000, 32'hc003_ffff);
   reg_add(`SEC_REG_FFE_INIT, "FFE_INIT", REG_RW, 32'h0000_1400, 32'h0003_ffff);
   reg_add(`SEC_REG_FILT_CFG, "FILT_CFG", REG_RW, 32'h0000_0007, 32'h0000_000f);
   reg_add(`SEC_REG_TIMING_CFG, "TIMING_CFG", REG_RW, 32'h0010_080f, 32'h001f_1f0f);
