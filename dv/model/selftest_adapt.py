@@ -8,7 +8,7 @@ from .check import Run, check
 from .coef import window_words
 from .fixed import pack
 from .params import PAIRS, Build, sec
-from .regs import REG_FFE_INIT, REG_FILT_CFG
+from .regs import OKAY, REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sec_model import random_coefficients
 from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, QUIET, TRACK
 from .trace import Trace, format_trace, parse
@@ -154,15 +154,16 @@ def master_case(out):
     add_writes(trace, clear, [(sec("REG_IRQ_STATUS"), 1 << sec("IRQ_TRAIN_DONE"))])
     pre = build.ffe_pre
 
-    # slave from track_from + 39, so the hold writes FFE_HOLD.VALUE of cycle
-    # t + 1 into tap FFE_PRE - 1 at the end of t + 1; the new value acts in
-    # hold + 3 and shows from hold + 4
+    # slave from track_from + 39, with SOURCE cleared by the write, which acts
+    # in hold + 3. The hold of VALUE is then on in hold + 4, sets the tap at the
+    # end of hold + 4, and shows from hold + 5. Until then the tap keeps 0,
+    # because no class adapts.
     add_writes(trace, track_from + 36, [(CTRL, ctrl_word())])
     hold = track_from + 40
     add_writes(trace, hold, [(sec("REG_FFE_HOLD"), 0x1234 | 1 << 31)])
     tap = sec("LIVE_BASE") + sec("OFS_FFE") + pre - 1
-    probe(trace, hold + 3, tap, 0)
-    probe(trace, hold + 4, tap, 0x1234)
+    probe(trace, hold + 4, tap, 0)
+    probe(trace, hold + 5, tap, 0x1234)
 
     # Decisions from the jump on count from cycle T0(jump + pre) + 15, one a
     # cycle. DIV_COUNT drops from 256 to 3 in the cycle the seventh counts,
@@ -190,7 +191,7 @@ def master_case(out):
 
 def slave_case(out):
     """Slave order at 200 MBd: a failed check, START, START during INIT, a rate
-    change during a swap and a START held behind a swap."""
+    change refused during a swap and a START held behind a swap."""
     build = TINY
     trace = new_trace(build)
     # The rate write acts in cycle 6 while INIT runs, which restarts INIT from 7
@@ -221,7 +222,8 @@ def slave_case(out):
     init_again = 754
     quiet_again = int(cycles[beat_from(init_again) + init_len - 1]) + 1
 
-    # swap in QUIET, then the rate write acts while it is pending
+    # swap in QUIET, then a rate write while it is pending, which is refused
+    # and leaves the state alone
     coefs = random_coefficients(build, np.random.default_rng(5), scale=0.05)
     load_shadow(trace, build, quiet_again + 1, coefs)
     swap_write = quiet_again + 160
@@ -246,10 +248,14 @@ def slave_case(out):
     fill_outputs(trace, build)
 
     trace.states = [(3, IDLE), (4, INIT), (quiet_from, QUIET), (cancel_from, CANCEL), (failed, IDLE),
-                    (704, INIT), (quiet_again, QUIET), (swap_end + 1, INIT), (halt + 4, IDLE),
-                    (second_end + 1, INIT)]
-    trace.retrain = [7, failed, swap_end + 1]
+                    (704, INIT), (quiet_again, QUIET), (halt + 4, IDLE), (second_end + 1, INIT)]
+    trace.retrain = [7, failed]
     trace.irq = [(0, 0), (failed + 2, 1)]
+
+    # every write a single command answered three cycles on, OKAY but for the refused rate change
+    trace.params["WRITE_RESPONSES"] = 1
+    trace.write_commands = [(c, 1) for c, *_ in trace.writes]
+    trace.write_answers = [(c + 3, SLVERR if c == rate_write else OKAY) for c, *_ in trace.writes]
     return trace
 
 
@@ -618,7 +624,36 @@ def timing_loop_case(out):
     expect(not loop.lock and lost, "an average past twice the window kept lock")
     lost, _ = loop.end_of_cycle(False, True, 5, 256, None)
     expect(loop.code == 5 and loop.count == 0 and not lost, "a master cycle did not load MASTER_CODE")
-    print("timing loop: detector example, filter steps, wrap and lock agree with the hand figures", file=out)
+
+    # a decision with a closed eye clears the count: not taken in EQUALIZE, taken in TRACK
+    from .timing import eye_open
+    expect(eye_open(0b0001, [832, 0, 0, 0], [3, 0, 0, 0], [-1408, 0, 0, 0], [-5, 0, 0, 0]),
+           "the example of the specification has an open eye")
+    expect(not eye_open(0b0001, [3 * 256 + 512, 0, 0, 0], [3, 0, 0, 0], [-1408, 0, 0, 0], [-5, 0, 0, 0]),
+           "a d of 512 on a selected pair leaves the eye open")
+    expect(eye_open(0b0010, [3 * 256 + 512, 0, 0, 0], [3, 0, 0, 0], [-1408, 0, 0, 0], [-5, 0, 0, 0]),
+           "a pair outside the mask closes the eye")
+    loop = TimingLoop()
+    for _ in range(10):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    before = (loop.accumulator, loop.integrator, loop.average)
+    loop.end_of_cycle(True, False, 0, 256, None, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 0 and (loop.accumulator, loop.integrator, loop.average) == before,
+           "a decision not taken in EQUALIZE must clear the count and move nothing else")
+    for _ in range(10):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    loop.end_of_cycle(True, False, 0, 256, 1000, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 0 and loop.integrator == 1000,
+           "a closed eye in TRACK must clear the count and still move the loop")
+    loop = TimingLoop()
+    for _ in range(4097):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    expect(loop.lock, "no lock after the wait")
+    loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
+    lost, _ = loop.end_of_cycle(True, False, 0, 256, None)
+    expect(not loop.lock and lost, "a closed eye in TRACK must drop lock with lock_lost two cycles on")
+    print("timing loop: detector example, filter steps, wrap, lock and the eye term agree with the hand figures",
+          file=out)
 
 
 def timing_records(trace, build, first, last):
@@ -758,6 +793,12 @@ def test_train(out):
             "retrain_req missing": lambda t: t.retrain.pop(),
             "irq a cycle early": lambda t: t.irq.__setitem__(1, (t.irq[1][0] - 1, 1)),
         })
+        if name == "slave":
+            refused = next(i for i, (_, r) in enumerate(trace.write_answers) if r == SLVERR)
+            mutants_fail(trace, TINY, out, {
+                "rate change during a swap answered OKAY": lambda t: t.write_answers.__setitem__(
+                    refused, (t.write_answers[refused][0], OKAY)),
+            })
         if name == "master":
             def changed(address, data_of):
                 def mutate(t):
@@ -783,6 +824,11 @@ def test_train(out):
 SMALL = Build(echo_taps=16, next_taps=8, fext_taps=6, ffe_taps=6, ffe_pre=2, dfe_taps=7)
 
 
+def hold_word(value, source):
+    """FFE_HOLD with ENABLE and the given SOURCE."""
+    return value & 0x3FFFF | 1 << 31 | source << 30
+
+
 def random_adapting_trace(build, rng, rate, master):
     """A run that trains with random steps, freezes from every source, restarts and swaps."""
     trace = new_trace(build)
@@ -798,7 +844,8 @@ def random_adapting_trace(build, rng, rate, master):
              (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF),
              (sec("REG_MSE_CFG"), int(rng.integers(6, 9))),
              (sec("REG_CLIP_CFG"), 200 | int(rng.integers(1, 12)) << 16),
-             (sec("REG_FFE_HOLD"), int(rng.integers(-3000, -100)) & 0x3FFFF | 1 << 31)]
+             # the runs at 200 MBd keep the live value, those at 400 MBd hold VALUE
+             (sec("REG_FFE_HOLD"), hold_word(int(rng.integers(-3000, -100)), int(rate == 200)))]
     # gentle canceller steps in CANCEL, so that its check passes often enough
     # canceller steps coarse enough for CANCEL to pass, the rest fine enough not to diverge
     cancel = [int(rng.integers(7 + g, 9 + g)) for g in range(4)]
@@ -877,7 +924,7 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
     engine = run.engines[0]
     reference = ScalarAdapt(build, cycles, x, txsym, trace.writes, engine.timeline, engine.gears,
                             engine.init_entries, [(s["write"], s["swap_class"]) for s in run.swaps], trace.reset_req_at,
-                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200)
+                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.started_changes)
     reference.run()
     wrong = []
     for n in range(engine.decisions):
@@ -912,7 +959,8 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
         print(f"{label}: {folds} unfolded decisions outside PAM16, {wraps} precoded values past level 15", file=out)
         expect(folds > 0 and wraps > 0, f"{label}: the run never folded or never wrapped")
     print(f"{label}: {engine.decisions} decisions and every live word agree; states {states}, "
-          f"INIT entries {len(engine.init_entries)}, swaps {len(run.swaps)}, holds {reference.holds}, "
+          f"INIT entries {len(engine.init_entries)}, swaps {len(run.swaps)}, holds {reference.holds} "
+          f"({reference.keeps} of the live value), "
           f"updates {reference.landed}, "
           f"frozen decisions by {reference.frozen_by}", file=out)
     return states, reference
@@ -923,6 +971,7 @@ def test_adapt(out):
     seen_states = set()
     frozen = set()
     holds = 0
+    keeps = 0
     thp = SMALL.with_params(thp=1)
     for seed, rate, master, build in ((1, 400, 1, SMALL), (2, 200, 0, SMALL), (3, 400, 0, SMALL), (4, 200, 1, SMALL),
                                       (5, 400, 1, thp), (6, 200, 0, thp)):
@@ -933,9 +982,11 @@ def test_adapt(out):
         seen_states.update(states)
         frozen.update(reference.frozen_by)
         holds += reference.holds
+        keeps += reference.keeps
     expect({CANCEL, EQUALIZE, TRACK} <= seen_states, f"the runs never adapted in every state: {seen_states}")
     expect(frozen == {"FREEZE", "swap", "reset_req", "clip"}, f"freeze sources seen: {sorted(frozen)}")
     expect(holds > 0, "the first precursor hold never acted")
+    expect(keeps > 0, "no hold kept the tap's own live value")
 
 
 # model_filtered: the canceller gradient through the FFE
