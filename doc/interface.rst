@@ -1367,7 +1367,13 @@ In EQUALIZE and EXCHANGE the loop takes decision n only if its eye is open,
 which means
 that ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512,
 two levels) for every pair set in ``TIMING_CFG.PAIRS``, as read for decision
-n. The state is the one of the update cycle U (see below). A decision with a
+n. The state is the one of the update cycle U (see below). In EQUALIZE the
+eye of decision n is also closed unless the state was EQUALIZE in cycle
+``T0(n + 8) + 10`` (U - 6), where the decision was taken on the PAM2
+constellation. The few decisions sliced on PAM16 just before EQUALIZE lie
+within a level of their decisions whatever the equalizers do, so without
+this rule they would start the loop, and the first precursor hold, at the
+first beat of EQUALIZE. A decision with a
 closed eye moves nothing and is not counted. With no pair set every eye is
 open and z is 0. The example above is open, and a d(n) of 512 on any selected
 pair would close it. TRACK takes every decision.
