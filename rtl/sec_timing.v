@@ -58,6 +58,8 @@ module sec_timing #(
   localparam signed [ACC_W-1:0] FREQ_LIMIT = `SEC_TIMING_LOCK_FREQ;
   localparam signed [DIFF_W-1:0] LEVEL_BIAS = 15 * 256;
   localparam signed [DIFF_W-1:0] GATE = `SEC_TIMING_GATE;
+  // Decision n is sliced on PAM2 or PAM16 by the state of T0(n + 8) + 10
+  localparam EQ_DELAY = `SEC_TIMING_UPDATE - 10;
 
   localparam [`SEC_STATE_W-1:0] ST_EQUALIZE = `SEC_ST_EQUALIZE;
   localparam [`SEC_STATE_W-1:0] ST_TRACK = `SEC_ST_TRACK;
@@ -195,9 +197,20 @@ module sec_timing #(
   reg ovf_reg;
   reg ovf_next;
 
+  // The state of the slicing cycle, U - 6. A decision sliced on PAM16 before
+  // EQUALIZE sits within a level of its decision, so its eye would pass as
+  // open and start the loop, and with it the first precursor hold, at INIT's 0.
+  reg [EQ_DELAY-1:0] equalize_hist_reg;
+
+  always @(posedge clk) begin
+    if (reset) equalize_hist_reg <= {EQ_DELAY{1'b0}};
+    else equalize_hist_reg <= {equalize_hist_reg[EQ_DELAY-2:0], train_state == ST_EQUALIZE};
+  end
+
   // Only EQUALIZE checks the eye
-  wire take = loop_valid_reg && run && (loop_open_reg || train_state == ST_TRACK);
-  wire closed = loop_valid_reg && run && !loop_open_reg;
+  wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
+  wire take = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
+  wire closed = loop_valid_reg && run && !eye_open;
 
   // Loop has taken a decision since it last started
   reg started_reg;

@@ -36,6 +36,9 @@ PAIRS_DELAY = PAIRS_READ - LAT
 KP_DELAY = UPDATE - 1 - LAT
 U_DELAY = UPDATE - LAT
 
+# cycles from the slicing cycle T0(n + 8) + 10, whose state picks PAM2, to U
+SLICE_DELAY = UPDATE - 10
+
 
 def signed(value, width):
     value &= (1 << width) - 1
@@ -96,11 +99,12 @@ class TimingRef:
         self.history = None           # (d, w) per pair of the previous beat
         self.beats = []               # decisions in flight: dict per beat
         self.cycle = 0
+        self.states = [None] * SLICE_DELAY    # train_state of the last cycles
         self.clear_all()
         self.phase = 0
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
-                      "outside": 0, "started": 0}
+                      "outside": 0, "started": 0, "sliced_before": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -143,6 +147,8 @@ class TimingRef:
         level_now = self.previous_level
         self.previous_level = inputs.level
 
+        sliced = self.states[0]
+        self.states = self.states[1:] + [None if inputs.reset else inputs.state]
         if inputs.reset:
             self.phase = 0
             self.clear_all()
@@ -173,11 +179,14 @@ class TimingRef:
 
         run = not inputs.master and inputs.state in (EQUALIZE, TRACK)
         # A closed eye is not taken in EQUALIZE, and restarts the lock wait in both states
-        closed = run and bool(arriving) and not arriving[0]["open"]
+        # In EQUALIZE a decision sliced on PAM16, before the state came, is closed
+        closed = run and bool(arriving) and (not arriving[0]["open"] or (
+            inputs.state == EQUALIZE and sliced != EQUALIZE))
         gated = inputs.state == EQUALIZE and closed
         take = run and bool(arriving) and not gated
         self.stats["closed"] += int(run and gated)
         self.stats["closed_track"] += int(closed and not gated)
+        self.stats["sliced_before"] += int(run and gated and arriving[0]["open"])
 
         # Lock, judged on the registers of this cycle
         high = 2 * inputs.window if self.lock else inputs.window
