@@ -10,7 +10,8 @@ TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 m
                  integral_400 integral_200 restart_400 restart_200
 TIMING_THP    := unit_400 unit_200 sat_400
 TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200
-TIMING_SPIN   := spin_400 spin_200 slip_400
+TIMING_SPIN   := spin_400 spin_200 slip_400 spin_2500_400 spin_2500_200 spin_5000_400 \
+                 spin_5000_200
 
 TESTS += timing_lint timing_ref $(addprefix timing_,$(TIMING_CASES)) \
          $(addprefix timing_thp_,$(TIMING_THP)) $(addprefix timing_,$(TIMING_CLOSED)) \
@@ -54,8 +55,8 @@ test-timing_$(1): $(TIMING_DIR)/$(2)/Vtb_timing $(TIMING_PY)
 	  +case=$(TIMING_DIR)/$(1).txt +trace=$(TIMING_DIR)/$(1).trace
 	cd dv/unit/timing && $(PYTHON) timing_check.py $(abspath $(TIMING_DIR))/$(1).trace $(6)
 endef
-$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000))
-$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1))
+$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000 --min sliced_before=1))
+$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1))
 $(eval $(call TIMING_TEST,lock_400,dfe,lock_400,73,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,lock_200,dfe,lock_200,74,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,sat_400,dfe,sat_400,75,0,--min ovf=1000 --min wrap=100))
@@ -103,6 +104,13 @@ endef
 $(eval $(call TIMING_SPIN_TEST,spin_400,91,+rate=0 +ppm=1500 +offset=20 +cycles=40000,--min slewing=10000))
 $(eval $(call TIMING_SPIN_TEST,spin_200,96,+rate=1 +ppm=2000 +offset=-20 +cycles=80000,--min slewing=20000))
 $(eval $(call TIMING_SPIN_TEST,slip_400,92,+rate=0 +ppm=2000 +offset=20 +cycles=40000,--min outside=2000))
+
+# Faster than the loop can follow: the sampling instant sweeps across the
+# symbol, and the closed eye on the way keeps restarting the wait
+$(eval $(call TIMING_SPIN_TEST,spin_2500_400,93,+rate=0 +ppm=2500 +offset=20 +cycles=60000,--min closed_track=100))
+$(eval $(call TIMING_SPIN_TEST,spin_2500_200,94,+rate=1 +ppm=-2500 +offset=-20 +cycles=120000,--min closed_track=100))
+$(eval $(call TIMING_SPIN_TEST,spin_5000_400,95,+rate=0 +ppm=-5000 +offset=40 +cycles=60000,--min closed_track=100))
+$(eval $(call TIMING_SPIN_TEST,spin_5000_200,97,+rate=1 +ppm=5000 +offset=0 +cycles=120000,--min closed_track=100))
 
 # From an unknown power-up state, in Icarus because Verilator has no unknown values
 IVERILOG ?= iverilog

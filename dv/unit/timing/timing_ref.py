@@ -36,6 +36,9 @@ PAIRS_DELAY = PAIRS_READ - LAT
 KP_DELAY = UPDATE - 1 - LAT
 U_DELAY = UPDATE - LAT
 
+# cycles from the slicing cycle T0(n + 8) + 10, whose state picks PAM2, to U
+SLICE_DELAY = UPDATE - 10
+
 
 def signed(value, width):
     value &= (1 << width) - 1
@@ -80,6 +83,7 @@ class Outputs:
     lock: int
     lost: int
     ovf: int
+    started: int
 
 
 class UndefinedDetector(Exception):
@@ -95,10 +99,12 @@ class TimingRef:
         self.history = None           # (d, w) per pair of the previous beat
         self.beats = []               # decisions in flight: dict per beat
         self.cycle = 0
+        self.states = [None] * SLICE_DELAY    # train_state of the last cycles
         self.clear_all()
         self.phase = 0
-        self.stats = {"taken": 0, "closed": 0, "lock_rise": 0, "lost": 0, "ovf": 0, "wrap": 0,
-                      "master_load": 0, "undefined": 0, "slewing": 0, "outside": 0}
+        self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
+                      "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
+                      "outside": 0, "started": 0, "sliced_before": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -108,9 +114,10 @@ class TimingRef:
         self.lock = 0
         self.lost = 0
         self.ovf = 0
+        self.started = 0
 
     def outputs(self):
-        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf)
+        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.started)
 
     # Detector
     def _beat_terms(self, inputs, level):
@@ -140,6 +147,8 @@ class TimingRef:
         level_now = self.previous_level
         self.previous_level = inputs.level
 
+        sliced = self.states[0]
+        self.states = self.states[1:] + [None if inputs.reset else inputs.state]
         if inputs.reset:
             self.phase = 0
             self.clear_all()
@@ -169,9 +178,15 @@ class TimingRef:
         self.beats = [b for b in self.beats if self.cycle - b["cycle"] < U_DELAY]
 
         run = not inputs.master and inputs.state in (EQUALIZE, TRACK)
-        gated = inputs.state == EQUALIZE and bool(arriving) and not arriving[0]["open"]
+        # A closed eye is not taken in EQUALIZE, and restarts the lock wait in both states
+        # In EQUALIZE a decision sliced on PAM16, before the state came, is closed
+        closed = run and bool(arriving) and (not arriving[0]["open"] or (
+            inputs.state == EQUALIZE and sliced != EQUALIZE))
+        gated = inputs.state == EQUALIZE and closed
         take = run and bool(arriving) and not gated
         self.stats["closed"] += int(run and gated)
+        self.stats["closed_track"] += int(closed and not gated)
+        self.stats["sliced_before"] += int(run and gated and arriving[0]["open"])
 
         # Lock, judged on the registers of this cycle
         high = 2 * inputs.window if self.lock else inputs.window
@@ -203,6 +218,10 @@ class TimingRef:
             self.stats["taken"] += 1
             if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
                 self.stats["wrap"] += 1
+        if closed:
+            count = 0
+        started = int(run and (self.started or take))
+        self.stats["started"] += int(started and not self.started)
         if inputs.master:
             phase = inputs.code << FRAC_W
             self.stats["master_load"] += 1
@@ -213,5 +232,6 @@ class TimingRef:
         self.phase, self.integrator, self.term = phase, integrator, term
         self.average, self.count, self.ovf = average, count, ovf
         self.lock, self.lost = lock_next, lost_next
+        self.started = started
         self.cycle += 1
         return out
