@@ -282,8 +282,8 @@ module sec_adapt_ctl #(
       ffe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_FFE]}};
       dfe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_DFE]}};
 
-      ffe_hold_en_reg <= ((train_state == `SEC_ST_EQUALIZE) || (train_state == `SEC_ST_TRACK)) &&
-          !cfg_master && cfg_ffe_hold_en;
+      ffe_hold_en_reg <= ((train_state == `SEC_ST_EQUALIZE) || (train_state == `SEC_ST_EXCHANGE) ||
+                          (train_state == `SEC_ST_TRACK)) && !cfg_master && cfg_ffe_hold_en;
 
       decision_reg <= decision_next;
     end

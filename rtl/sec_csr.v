@@ -82,6 +82,9 @@ module sec_csr #(
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
     output wire [       `SEC_STEP_REGS*32-1:0] cfg_step,
+    output wire [                        19:0] cfg_exchange_len,
+    output wire                                partner_armed,
+    output wire                                precoder_armed,
 
     output wire cmd_start,
     output wire cmd_halt,
@@ -112,22 +115,25 @@ module sec_csr #(
     input wire                  train_done,
     input wire                  lock_lost,
     input wire                  capture_done,
-    input wire                  ovf_timing
+    input wire                  ovf_timing,
+    input wire                  exchange_pass,
+    input wire                  set_ready,
+    input wire                  set_ready_event
 );
 
-  wire        probe_valid;
-  wire [ 6:0] probe_fields;
-  wire        probe_error;
-  wire        reg_wr_valid;
-  wire [ 7:0] reg_wr_index;
-  wire [31:0] reg_wr_data;
-  wire [ 3:0] reg_wr_be;
-  wire        reg_wr_error;
-  wire [ 7:0] reg_rd_index;
-  wire [31:0] reg_rd_data;
-  wire        reg_rd_error;
-  wire        swap_done;
-  wire        irq_level;
+  wire                  probe_valid;
+  wire [`SEC_CMD_W-1:0] probe_fields;
+  wire                  probe_error;
+  wire                  reg_wr_valid;
+  wire [           7:0] reg_wr_index;
+  wire [          31:0] reg_wr_data;
+  wire [           3:0] reg_wr_be;
+  wire                  reg_wr_error;
+  wire [           7:0] reg_rd_index;
+  wire [          31:0] reg_rd_data;
+  wire                  reg_rd_error;
+  wire                  swap_done;
+  wire                  irq_level;
 
   sec_csr_mm #(
       .THP      (THP),
@@ -155,6 +161,7 @@ module sec_csr #(
       .probe_fields           (probe_fields),
       .probe_error            (probe_error),
       .swap_pending           (swap_pending),
+      .precoder_armed         (precoder_armed),
       .reg_wr_valid           (reg_wr_valid),
       .reg_wr_index           (reg_wr_index),
       .reg_wr_data            (reg_wr_data),
@@ -174,25 +181,29 @@ module sec_csr #(
   );
 
   sec_csr_ctl #(
+      .THP      (THP),
       .ECHO_TAPS(ECHO_TAPS),
       .FFE_PRE  (FFE_PRE)
   ) u_ctl (
-      .clk         (clk),
-      .reset       (reset),
-      .sym_valid   (sym_valid),
-      .probe_valid (probe_valid),
-      .probe_fields(probe_fields),
-      .probe_error (probe_error),
-      .init_busy   (init_busy),
-      .init_due    (init_due),
-      .capture_busy(capture_busy),
-      .swap_mark   (swap_mark),
-      .swap_class  (swap_class),
-      .swap_pending(swap_pending),
-      .swap_done   (swap_done),
-      .cmd_start   (cmd_start),
-      .cmd_halt    (cmd_halt),
-      .cmd_capture (cmd_capture)
+      .clk           (clk),
+      .reset         (reset),
+      .sym_valid     (sym_valid),
+      .probe_valid   (probe_valid),
+      .probe_fields  (probe_fields),
+      .probe_error   (probe_error),
+      .init_busy     (init_busy),
+      .init_due      (init_due),
+      .capture_busy  (capture_busy),
+      .train_state   (train_state),
+      .exchange_pass (exchange_pass),
+      .precoder_armed(precoder_armed),
+      .swap_mark     (swap_mark),
+      .swap_class    (swap_class),
+      .swap_pending  (swap_pending),
+      .swap_done     (swap_done),
+      .cmd_start     (cmd_start),
+      .cmd_halt      (cmd_halt),
+      .cmd_capture   (cmd_capture)
   );
 
   assign swap_freeze = swap_pending;
@@ -241,6 +252,9 @@ module sec_csr #(
       .lock_lost        (lock_lost),
       .capture_done     (capture_done),
       .ovf_timing       (ovf_timing),
+      .set_ready        (set_ready),
+      .set_ready_event  (set_ready_event),
+      .precoder_armed   (precoder_armed),
       .irq              (irq_level),
       .cfg_rate         (cfg_rate),
       .cfg_master       (cfg_master),
@@ -275,7 +289,9 @@ module sec_csr #(
       .cfg_capture_first(cfg_capture_first),
       .cfg_capture_count(cfg_capture_count),
       .cfg_capture_pair (cfg_capture_pair),
-      .cfg_step         (cfg_step)
+      .cfg_step         (cfg_step),
+      .cfg_exchange_len (cfg_exchange_len),
+      .partner_armed    (partner_armed)
   );
 
   assign irq = irq_level;

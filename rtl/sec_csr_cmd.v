@@ -26,6 +26,7 @@ module sec_csr_cmd #(
     input wire                      enter_locked,
     input wire                      enter_refused,
     input wire                      swap_pending,
+    input wire                      precoder_armed,
 
     output wire        reg_wr_valid,
     output wire [ 7:0] reg_wr_index,
@@ -51,6 +52,11 @@ module sec_csr_cmd #(
   localparam WRITE_W = OFS_W + DATA_W + BE_W + 8;
   localparam COEF_WR_W = OFS_W + COEF_W + 3;
 
+  // An armed precoder swap locks the shadow precoder window
+  localparam [ADDR_W-1:0] PRECODER_LOW = `SEC_SHADOW_BASE + {2'b00, `SEC_OFS_THP};
+  localparam [ADDR_W-1:0] PRECODER_HIGH = PRECODER_LOW + `SEC_PAIRS * `SEC_THP_TAPS;
+  wire precoder_shadow = enter_addr >= PRECODER_LOW && enter_addr < PRECODER_HIGH;
+
   // Decode stage
   wire [CMD_W-1:0] enter_payload = {
     enter_addr,
@@ -58,7 +64,7 @@ module sec_csr_cmd #(
     enter_be,
     enter_last,
     enter_drain,
-    enter_locked || swap_pending,
+    enter_locked || swap_pending || (precoder_armed && precoder_shadow),
     enter_refused
   };
   wire cmd1_valid;

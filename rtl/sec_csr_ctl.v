@@ -4,11 +4,13 @@
 // conflicts with a running swap, INIT or capture is refused there, counting
 // an accepted START or CAPTURE as running before it has acted. START,
 // HALT and CAPTURE pulse in w + 3, in step with ordinary register writes, and
-// a START that meets a swap waits for its end.
+// a START that meets a swap waits for its end. In the THP build an ARM in
+// EXCHANGE holds a precoder swap until TRACK is entered, which starts it.
 
 `include "sec_defs.vh"
 
 module sec_csr_ctl #(
+    parameter THP       = 0,
     parameter ECHO_TAPS = `SEC_ECHO_TAPS,
     parameter FFE_PRE   = `SEC_FFE_PRE
 ) (
@@ -16,16 +18,20 @@ module sec_csr_ctl #(
     input wire reset,
     input wire sym_valid,
 
-    input  wire       probe_valid,
+    input  wire                  probe_valid,
     // Bit 3 of CMD is reserved and reads zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [6:0] probe_fields,
+    input  wire [`SEC_CMD_W-1:0] probe_fields,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire       probe_error,
+    output wire                  probe_error,
 
-    input wire init_busy,
-    input wire init_due,
-    input wire capture_busy,
+    input wire                    init_busy,
+    input wire                    init_due,
+    input wire                    capture_busy,
+    input wire [`SEC_STATE_W-1:0] train_state,
+    input wire                    exchange_pass,
+
+    output wire precoder_armed,
 
     output wire       swap_mark,
     output wire [1:0] swap_class,
@@ -56,6 +62,7 @@ module sec_csr_ctl #(
   wire field_swap = probe_fields[`SEC_CMD_SWAP];
   wire field_capture = probe_fields[`SEC_CMD_CAPTURE];
   wire [1:0] field_class = probe_fields[`SEC_CMD_CLASS_LSB+:2];
+  wire field_arm = probe_fields[`SEC_CMD_ARM];
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -93,17 +100,22 @@ module sec_csr_ctl #(
   wire start_claim = |start_pipe_reg | start_reg | start_after_reg;
   wire capture_claim = |capture_pipe_reg | capture_reg | capture_after_reg;
 
-  wire several = (field_start + field_halt + field_swap + field_capture) > 2'd1;
+  wire several = ({1'b0, field_start} + field_halt + field_swap + field_capture + field_arm) > 3'd1;
+
+  reg armed_reg;
+  reg armed_next;
 
   // A restart that waited for a swap's end, or AUTO_START in the first cycle
   // after reset, shows INIT in the next cycle without a command, so a SWAP
   // judged in that cycle would run beside the initialization
   wire swap_refused = field_swap &&
       (field_class == 2'd0 || pending_reg || init_busy || init_due || capture_busy || start_claim ||
-       capture_claim);
+       capture_claim || armed_reg);
   wire capture_refused = field_capture && (pending_reg || capture_busy || capture_claim);
+  wire arm_refused = field_arm && (THP == 0 || train_state != `SEC_ST_EXCHANGE || pending_reg ||
+                                   init_busy || init_due || start_claim);
 
-  assign probe_error = probe_valid && (several || swap_refused || capture_refused);
+  assign probe_error = probe_valid && (several || swap_refused || capture_refused || arm_refused);
 
   wire accept = probe_valid && !probe_error;
   wire tx_only = (class_reg == `SEC_SWAP_TX);
@@ -120,7 +132,12 @@ module sec_csr_ctl #(
 
     case (state_reg)
       ST_IDLE: begin
-        if (accept && field_swap) begin
+        if (exchange_pass) begin
+          state_next = ST_COUNT;
+          class_next = `SEC_SWAP_TX;
+          pending_next = 1'b1;
+          beat_next = MARK_BEAT;
+        end else if (accept && field_swap) begin
           state_next = ST_ARM;
           class_next = field_class;
           pending_next = 1'b1;
@@ -158,6 +175,14 @@ module sec_csr_ctl #(
     endcase
   end
 
+  // Armed precoder swap
+  // INIT and IDLE cancel it, and the start of the swap ends it
+  always @* begin
+    armed_next = armed_reg || (accept && field_arm);
+    if (train_state == `SEC_ST_INIT || train_state == `SEC_ST_IDLE || exchange_pass)
+      armed_next = 1'b0;
+  end
+
   // Command pulses
   always @* begin
     start_pipe_next = {start_pipe_reg[0], accept && field_start};
@@ -189,6 +214,7 @@ module sec_csr_ctl #(
       halt_reg <= 1'b0;
       capture_reg <= 1'b0;
       deferred_reg <= 1'b0;
+      armed_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       beat_reg <= beat_next;
@@ -203,6 +229,7 @@ module sec_csr_ctl #(
       halt_reg <= halt_next;
       capture_reg <= capture_next;
       deferred_reg <= deferred_next;
+      armed_reg <= armed_next;
       start_after_reg <= start_reg;
       capture_after_reg <= capture_reg;
     end
@@ -215,5 +242,6 @@ module sec_csr_ctl #(
   assign cmd_start = start_reg;
   assign cmd_halt = halt_reg;
   assign cmd_capture = capture_reg;
+  assign precoder_armed = armed_reg;
 
 endmodule

@@ -27,6 +27,7 @@ module sec_csr_map #(
   localparam [31:0] BASE_FFE = {20'd0, `SEC_OFS_FFE};
   localparam [31:0] BASE_DFE = {20'd0, `SEC_OFS_DFE};
   localparam [31:0] BASE_THP = {20'd0, `SEC_OFS_THP};
+  localparam [31:0] BASE_TRAIN = {20'd0, `SEC_OFS_TRAIN_FB};
 
   // Each filter keeps its full-size stride, so reduced builds leave holes
   wire [PAIRS-1:0] echo_hit;
@@ -35,6 +36,9 @@ module sec_csr_map #(
   wire [PAIRS-1:0] ffe_hit;
   wire [PAIRS-1:0] dfe_hit;
   wire [PAIRS-1:0] thp_hit;
+
+  // The training feedback set has a live bank only
+  wire train_hit;
 
   // Registers, live window, shadow window
   assign region[0] = (address[ADDR_W-1:8] == {(ADDR_W - 8) {1'b0}});
@@ -76,6 +80,9 @@ module sec_csr_map #(
   endgenerate
   /* verilator lint_on UNSIGNED */
 
-  assign mapped = |{thp_hit, dfe_hit, ffe_hit, fext_hit, next_hit, echo_hit};
+  assign train_hit = (THP != 0) && region[1] && (word >= BASE_TRAIN) &&
+      (word < BASE_TRAIN + PAIRS * `SEC_THP_TAPS);
+
+  assign mapped = |{train_hit, thp_hit, dfe_hit, ffe_hit, fext_hit, next_hit, echo_hit};
 
 endmodule

@@ -32,10 +32,11 @@ module sec_csr_mm #(
     output wire [                1:0] s_mm_response,
     output wire                       s_mm_writeresponsevalid,
 
-    output wire       probe_valid,
-    output wire [6:0] probe_fields,
-    input  wire       probe_error,
-    input  wire       swap_pending,
+    output wire                  probe_valid,
+    output wire [`SEC_CMD_W-1:0] probe_fields,
+    input  wire                  probe_error,
+    input  wire                  swap_pending,
+    input  wire                  precoder_armed,
 
     output wire        reg_wr_valid,
     output wire [ 7:0] reg_wr_index,
@@ -247,7 +248,7 @@ module sec_csr_mm #(
   // A CMD beat is judged as it enters, and a window beat is locked by a
   // swap pending either when it was taken or when it enters.
   assign probe_valid  = enter_valid && !enter_drain && (enter_addr == CMD_ADDR);
-  assign probe_fields = enter_data[6:0] & {7{enter_be[0]}};
+  assign probe_fields = enter_data[`SEC_CMD_W-1:0] & {`SEC_CMD_W{enter_be[0]}};
 
   // Write pipeline
   wire result_valid;
@@ -261,28 +262,29 @@ module sec_csr_mm #(
       .FFE_TAPS (FFE_TAPS),
       .DFE_TAPS (DFE_TAPS)
   ) u_cmd (
-      .clk          (clk),
-      .reset        (reset),
-      .enter_valid  (enter_valid),
-      .enter_addr   (enter_addr),
-      .enter_data   (enter_data),
-      .enter_be     (enter_be),
-      .enter_last   (enter_last),
-      .enter_drain  (enter_drain),
-      .enter_locked (enter_locked),
-      .enter_refused(probe_error),
-      .swap_pending (swap_pending),
-      .reg_wr_valid (reg_wr_valid),
-      .reg_wr_index (reg_wr_index),
-      .reg_wr_data  (reg_wr_data),
-      .reg_wr_be    (reg_wr_be),
-      .reg_wr_error (reg_wr_error),
-      .coef_wr_valid(coef_wr_valid),
-      .coef_wr_addr (coef_wr_addr),
-      .coef_wr_data (coef_wr_data),
-      .coef_wr_mask (coef_wr_mask),
-      .result_valid (result_valid),
-      .result_error (result_error)
+      .clk           (clk),
+      .reset         (reset),
+      .enter_valid   (enter_valid),
+      .enter_addr    (enter_addr),
+      .enter_data    (enter_data),
+      .enter_be      (enter_be),
+      .enter_last    (enter_last),
+      .enter_drain   (enter_drain),
+      .enter_locked  (enter_locked),
+      .enter_refused (probe_error),
+      .swap_pending  (swap_pending),
+      .precoder_armed(precoder_armed),
+      .reg_wr_valid  (reg_wr_valid),
+      .reg_wr_index  (reg_wr_index),
+      .reg_wr_data   (reg_wr_data),
+      .reg_wr_be     (reg_wr_be),
+      .reg_wr_error  (reg_wr_error),
+      .coef_wr_valid (coef_wr_valid),
+      .coef_wr_addr  (coef_wr_addr),
+      .coef_wr_data  (coef_wr_data),
+      .coef_wr_mask  (coef_wr_mask),
+      .result_valid  (result_valid),
+      .result_error  (result_error)
   );
 
   // Reply pipeline

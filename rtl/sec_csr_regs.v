@@ -53,6 +53,9 @@ module sec_csr_regs #(
     input wire                  lock_lost,
     input wire                  capture_done,
     input wire                  ovf_timing,
+    input wire                  set_ready,
+    input wire                  set_ready_event,
+    input wire                  precoder_armed,
 
     output wire irq,
 
@@ -89,11 +92,14 @@ module sec_csr_regs #(
     output wire [                         8:0] cfg_capture_first,
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
-    output wire [       `SEC_STEP_REGS*32-1:0] cfg_step
+    output wire [       `SEC_STEP_REGS*32-1:0] cfg_step,
+    output wire [                        19:0] cfg_exchange_len,
+    output wire                                partner_armed
 );
 
   localparam PAIRS = `SEC_PAIRS;
   localparam IRQ_W = `SEC_IRQ_W;
+  localparam [31:0] EXCHANGE_LEN_RESET = `SEC_EXCHANGE_LEN_RESET;
   localparam STEPS = `SEC_STEP_REGS;
   localparam FB_TAPS = (THP != 0) ? `SEC_THP_TAPS : DFE_TAPS;
   localparam [15:0] COUNT_MAX = 16'hFFFF;
@@ -255,7 +261,11 @@ module sec_csr_regs #(
   wire wr_lanes = |wr_be;
   wire [31:0] wr_lane_mask = lanes(wr_be);
 
-  assign wr_error = (wr_slot == NO_SLOT) && !wr_is_cmd && !wr_is_irq_status && !wr_is_count;
+  wire wr_is_exchange = ({6'd0, wr_index} == `SEC_REG_EXCHANGE_LEN);
+  wire wr_is_link = ({6'd0, wr_index} == `SEC_REG_LINK);
+
+  assign wr_error = (wr_slot == NO_SLOT) && !wr_is_cmd && !wr_is_irq_status && !wr_is_count &&
+      !wr_is_exchange && !wr_is_link;
 
   // Read-write registers
   reg [31:0] rw_reg[0:SLOTS-1];
@@ -279,6 +289,35 @@ module sec_csr_regs #(
     end
   end
 
+  // Exchange length and link flags
+  // INIT clears PARTNER_ARMED, and a write landing in an INIT cycle is lost.
+  reg [19:0] exchange_len_reg;
+  reg [19:0] exchange_len_next;
+  reg        partner_reg;
+  reg        partner_next;
+
+  always @* begin
+    exchange_len_next = exchange_len_reg;
+    partner_next = partner_reg;
+    if (wr_valid && wr_is_exchange)
+      exchange_len_next = (exchange_len_reg & ~wr_lane_mask[19:0]) | (wr_data[19:0] & wr_lane_mask[19:0]);
+    if (wr_valid && wr_is_link && wr_be[0]) partner_next = wr_data[0];
+    if (train_state == `SEC_ST_INIT) partner_next = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (reset) begin
+      exchange_len_reg <= EXCHANGE_LEN_RESET[19:0];
+      partner_reg <= 1'b0;
+    end else begin
+      exchange_len_reg <= exchange_len_next;
+      partner_reg <= partner_next;
+    end
+  end
+
+  assign cfg_exchange_len = exchange_len_reg;
+  assign partner_armed = partner_reg;
+
   // Event bits
   wire [IRQ_W-1:0] events;
 
@@ -297,6 +336,7 @@ module sec_csr_regs #(
   assign events[`SEC_IRQ_LOCK_LOST] = lock_lost;
   assign events[`SEC_IRQ_CAPTURE_DONE] = capture_done;
   assign events[`SEC_IRQ_OVF_TIMING] = ovf_timing;
+  assign events[`SEC_IRQ_SET_READY] = set_ready_event;
 
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_status_next;
@@ -349,7 +389,16 @@ module sec_csr_regs #(
   // Read mux
   wire [SLOT_W-1:0] rd_slot = slot_of(rd_index);
   wire [31:0] status_word = {
-    21'd0, train_state, 3'd0, adapt_frozen, timing_lock, capture_busy, init_busy, swap_pending
+    21'd0,
+    train_state,
+    1'd0,
+    precoder_armed,
+    set_ready,
+    adapt_frozen,
+    timing_lock,
+    capture_busy,
+    init_busy,
+    swap_pending
   };
   reg rd_mapped;
 
@@ -359,14 +408,16 @@ module sec_csr_regs #(
     case ({
       6'd0, rd_index
     })
-      `SEC_REG_ID:         rd_data = `SEC_ID_VALUE;
-      `SEC_REG_BUILD:      rd_data = {ECHO_TAPS[15:0], 15'd0, THP != 0};
-      `SEC_REG_TAPS:       rd_data = {FB_TAPS[7:0], FFE_TAPS[7:0], NEXT_TAPS[15:0]};
-      `SEC_REG_TAPS2:      rd_data = {16'd0, FFE_PRE[7:0], FEXT_TAPS[7:0]};
-      `SEC_REG_CMD:        rd_data = 32'h0;
-      `SEC_REG_STATUS:     rd_data = status_word;
-      `SEC_REG_IRQ_STATUS: rd_data = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
-      `SEC_REG_PHASE:      rd_data = {{(32 - `SEC_PHASE_W) {1'b0}}, phase_now};
+      `SEC_REG_ID:           rd_data = `SEC_ID_VALUE;
+      `SEC_REG_BUILD:        rd_data = {ECHO_TAPS[15:0], 15'd0, THP != 0};
+      `SEC_REG_TAPS:         rd_data = {FB_TAPS[7:0], FFE_TAPS[7:0], NEXT_TAPS[15:0]};
+      `SEC_REG_TAPS2:        rd_data = {16'd0, FFE_PRE[7:0], FEXT_TAPS[7:0]};
+      `SEC_REG_CMD:          rd_data = 32'h0;
+      `SEC_REG_STATUS:       rd_data = status_word;
+      `SEC_REG_IRQ_STATUS:   rd_data = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
+      `SEC_REG_PHASE:        rd_data = {{(32 - `SEC_PHASE_W) {1'b0}}, phase_now};
+      `SEC_REG_EXCHANGE_LEN: rd_data = {12'd0, exchange_len_reg};
+      `SEC_REG_LINK:         rd_data = {31'd0, partner_reg};
       default: begin
         if (rd_slot != NO_SLOT) rd_data = rw_reg[rd_slot];
         else if (rd_index[7:2] == ADDR_COUNT0[7:2]) rd_data = {16'd0, count_reg[rd_index[1:0]]};

@@ -160,6 +160,7 @@
 `define SEC_ST_QUIET         3'd3
 `define SEC_ST_EQUALIZE      3'd4
 `define SEC_ST_TRACK         3'd5
+`define SEC_ST_EXCHANGE      3'd6
 
 // MM responses
 `define SEC_RESP_OKAY        2'b00
@@ -175,6 +176,7 @@
 `define SEC_OFS_FFE          12'hC00
 `define SEC_OFS_DFE          12'hC80
 `define SEC_OFS_THP          12'hD00
+`define SEC_OFS_TRAIN_FB     12'hD80
 
 `define SEC_REG_ID           14'h000
 `define SEC_REG_BUILD        14'h001
@@ -207,6 +209,8 @@
 `define SEC_REG_LOCK_CFG     14'h052
 `define SEC_REG_PHASE        14'h053
 `define SEC_REG_CAPTURE_CFG  14'h058
+`define SEC_REG_EXCHANGE_LEN 14'h04D
+`define SEC_REG_LINK         14'h04E
 `define SEC_REG_STEP0        14'h060
 `define SEC_STEP_REGS        15
 
@@ -228,6 +232,8 @@
 `define SEC_CMD_SWAP         2
 `define SEC_CMD_CLASS_LSB    4
 `define SEC_CMD_CAPTURE      6
+`define SEC_CMD_ARM          7
+`define SEC_CMD_W            8
 
 // STATUS fields
 `define SEC_STAT_SWAP_PENDING 0
@@ -235,10 +241,12 @@
 `define SEC_STAT_CAPTURE_BUSY 2
 `define SEC_STAT_LOCK        3
 `define SEC_STAT_FROZEN      4
+`define SEC_STAT_SET_READY   5
+`define SEC_STAT_ARMED       6
 `define SEC_STAT_STATE_LSB   8
 
 // IRQ_STATUS bits
-`define SEC_IRQ_W            18
+`define SEC_IRQ_W            19
 `define SEC_IRQ_SWAP_DONE    0
 `define SEC_IRQ_CADENCE      1
 `define SEC_IRQ_CLIP_LSB     2
@@ -254,6 +262,7 @@
 `define SEC_IRQ_LOCK_LOST    15
 `define SEC_IRQ_CAPTURE_DONE 16
 `define SEC_IRQ_OVF_TIMING   17
+`define SEC_IRQ_SET_READY    18
 
 // THP build: precoder sum, replica, fold and unfolded decisions
 `define SEC_THP_ACC_W        24
@@ -269,6 +278,13 @@
 `define SEC_FOLD_COUNT_W     3
 `define SEC_FOLD_COUNT_MAX   2
 `define SEC_UNFOLD_W         8
+
+// THP build: training feedback filter, exchange and link
+`define SEC_TFB_NINE_W       23
+`define SEC_TFB_DITHER_W     20
+`define SEC_TFB_DITHER_SEED  40503
+`define SEC_TFB_DITHER_INDEX 36
+`define SEC_EXCHANGE_LEN_RESET 32'h0000_2000
 
 // Timing recovery: detector, loop filter, phase accumulator and lock
 `define SEC_TIMING_PAIRS_READ 13

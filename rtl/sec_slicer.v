@@ -6,7 +6,8 @@
 // FEXT table muxes of every pair need the other pairs' decisions. A bank
 // swap runs as a wavefront across the tail chain and ends with the table
 // taps, so decision M is the first to see the new set. The THP build has no
-// DFE: its lanes fold z modulo 32 and keep unfolded decisions in the history.
+// DFE: its lanes fold z modulo 32 and keep unfolded decisions in the history,
+// and a training feedback filter per pair serves the PAM2 decisions.
 
 `include "sec_defs.vh"
 
@@ -19,6 +20,10 @@ module sec_slicer #(
     input wire reset,
     input wire cfg_rate,
     input wire cfg_pam2,
+    // The DFE build has no training feedback filter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire train_equalize,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire                                                                 ffe_valid,
     input wire [                                `SEC_PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out,
@@ -37,20 +42,18 @@ module sec_slicer #(
     input  wire [`SEC_WIN_OFS_W-1:0] coef_rd_addr,
     output reg  [   `SEC_COEF_W-1:0] coef_rd_data,
 
-    // The THP build has no DFE to update
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`SEC_PAIRS-1:0] upd_en,
     input wire [`SEC_PAIRS-1:0] upd_negative,
     input wire [           4:0] upd_shift,
     input wire                  dfe_init,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire                                                              dec_valid,
     output wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
     output wire                                                              m_decision_valid,
     output wire [                                 `SEC_PAIRS*`SEC_DEC_W-1:0] m_decision_data,
     output wire [                                 `SEC_PAIRS*`SEC_ERR_W-1:0] slc_error,
-    output reg                                                               ovf_slicer
+    output reg                                                               ovf_slicer,
+    output reg                                                               ovf_train
 );
 
   localparam PAIRS = `SEC_PAIRS;
@@ -86,6 +89,28 @@ module sec_slicer #(
       locate = {
         THP == 0 && in_window && {{(32 - `SEC_WIN_OFS_W) {1'b0}}, tap} < DFE_TAPS, pair, tap[4:0]
       };
+    end
+  endfunction
+
+  // The training feedback set is read-only and has no shadow
+  function automatic [7:0] locate_train;
+    input [`SEC_WIN_OFS_W-1:0] address;
+    input bank;
+    reg [`SEC_WIN_OFS_W-1:0] offset;
+    reg [1:0] pair;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [`SEC_WIN_OFS_W-1:0] tap;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg in_window;
+    begin
+      offset = address - `SEC_OFS_TRAIN_FB;
+      in_window = !bank && address >= `SEC_OFS_TRAIN_FB && offset < PAIRS * `SEC_THP_TAPS;
+      if (offset < `SEC_THP_TAPS) pair = 2'd0;
+      else if (offset < 2 * `SEC_THP_TAPS) pair = 2'd1;
+      else if (offset < 3 * `SEC_THP_TAPS) pair = 2'd2;
+      else pair = 2'd3;
+      tap = offset - pair * `SEC_THP_TAPS;
+      locate_train = {THP != 0 && in_window, pair, tap[4:0]};
     end
   endfunction
 
@@ -228,23 +253,27 @@ module sec_slicer #(
   // Coefficient bus
   // A write lands one cycle after it is presented. A read is decoded, then
   // muxed inside each pair's bank, then muxed across pairs.
-  wire [             7:0] write_place = locate(coef_wr_addr);
-  wire [             7:0] read_place = locate(coef_rd_addr);
+  wire [7:0] write_place = locate(coef_wr_addr);
+  wire [7:0] read_place = (THP != 0) ? locate_train(
+      coef_rd_addr, coef_rd_bank
+  ) : locate(
+      coef_rd_addr
+  );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  reg                     wr_valid_reg;
-  reg  [             1:0] wr_pair_reg;
-  reg  [             4:0] wr_tap_reg;
-  reg  [      COEF_W-1:0] wr_data_reg;
-  reg  [             2:0] wr_mask_reg;
-  reg                     rd_bank_reg;
-  reg  [             4:0] rd_tap_reg;
+  reg wr_valid_reg;
+  reg [1:0] wr_pair_reg;
+  reg [4:0] wr_tap_reg;
+  reg [COEF_W-1:0] wr_data_reg;
+  reg [2:0] wr_mask_reg;
+  reg rd_bank_reg;
+  reg [4:0] rd_tap_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                     rd_hit_reg;
-  reg  [             1:0] rd_pair_reg;
-  reg                     rd_hit2_reg;
-  reg  [             1:0] rd_pair2_reg;
-  reg  [      COEF_W-1:0] coef_rd_next;
+  reg rd_hit_reg;
+  reg [1:0] rd_pair_reg;
+  reg rd_hit2_reg;
+  reg [1:0] rd_pair2_reg;
+  reg [COEF_W-1:0] coef_rd_next;
   wire [PAIRS*COEF_W-1:0] bank_rd_data;
 
   always @* begin
@@ -279,6 +308,7 @@ module sec_slicer #(
 
   // Pairs
   wire [               PAIRS-1:0] bank_saturated;
+  wire [               PAIRS-1:0] train_saturated;
   wire [               PAIRS-1:0] lane_saturate;
   wire [PAIRS*`SEC_SYM_IDX_W-1:0] lane_index;
   wire [   PAIRS*`SEC_SOFT_W-1:0] lane_soft;
@@ -346,6 +376,8 @@ module sec_slicer #(
             .saturated   (bank_saturated[g])
         );
 
+        assign train_saturated[g] = 1'b0;
+
         sec_slicer_lane u_lane (
             .clk(clk),
             .reset(reset),
@@ -369,25 +401,53 @@ module sec_slicer #(
             .saturate(lane_saturate[g])
         );
       end else begin : g_modulo
-        sec_slicer_modulo u_lane (
-            .clk          (clk),
-            .reset        (reset),
-            .cfg_pam2     (cfg_pam2),
-            .y            (ffe_out[g*`SEC_FFE_OUT_W+:`SEC_FFE_OUT_W]),
-            .fext_tail    (fext_tail[g*TAIL_W+:TAIL_W]),
-            .fext_table   (fext_table[g*PAIR_FEXT_W+:PAIR_FEXT_W]),
-            .other_lag2   (other_lag2),
-            .other_lag3   (other_lag3),
-            .other_lag4   (other_lag4),
-            .decide       (s2_valid_reg),
-            .level_reg    (lane_level[g*LEVEL_W+:LEVEL_W]),
-            .index_out_reg(lane_index[g*`SEC_SYM_IDX_W+:`SEC_SYM_IDX_W]),
-            .soft_reg     (lane_soft[g*`SEC_SOFT_W+:`SEC_SOFT_W]),
-            .error_reg    (lane_error[g*`SEC_ERR_W+:`SEC_ERR_W]),
-            .saturate     (lane_saturate[g])
+        wire [`SEC_DFE_TABLE_TAPS*`SEC_TFB_NINE_W-1:0] fb_nine;
+        wire [`SEC_SLICE_W-1:0] fb_tail;
+
+        sec_train_fb #(
+            .PAIR(g)
+        ) u_train (
+            .clk              (clk),
+            .reset            (reset),
+            .cfg_rate         (cfg_rate),
+            .chain_shift      (out_valid_reg),
+            .decide           (s2_valid_reg),
+            .decision_negative(lane_level[g*LEVEL_W+LEVEL_W-1]),
+            .in_equalize      (train_equalize),
+            .upd_en           (upd_en[g]),
+            .upd_negative     (upd_negative[g]),
+            .upd_shift        (upd_shift),
+            .init             (dfe_init),
+            .rd_tap           (rd_tap_reg),
+            .rd_data_reg      (bank_rd_data[g*COEF_W+:COEF_W]),
+            .nine_reg         (fb_nine),
+            .tail             (fb_tail),
+            .saturated        (train_saturated[g])
         );
 
-        assign bank_rd_data[g*COEF_W+:COEF_W] = {COEF_W{1'b0}};
+        sec_slicer_modulo u_lane (
+            .clk              (clk),
+            .reset            (reset),
+            .cfg_pam2         (cfg_pam2),
+            .y                (ffe_out[g*`SEC_FFE_OUT_W+:`SEC_FFE_OUT_W]),
+            .fext_tail        (fext_tail[g*TAIL_W+:TAIL_W]),
+            .fext_table       (fext_table[g*PAIR_FEXT_W+:PAIR_FEXT_W]),
+            .other_lag2       (other_lag2),
+            .other_lag3       (other_lag3),
+            .other_lag4       (other_lag4),
+            .fb_nine          (fb_nine),
+            .fb_tail          (fb_tail),
+            .own_lag2_negative(cfg_rate ? history[g][2*LEVEL_W-1] : history[g][LEVEL_W-1]),
+            .own_lag3_negative(cfg_rate ? history[g][2*LEVEL_W-1] : history[g][LEVEL_W-1]),
+            .own_lag4_negative(cfg_rate ? history[g][3*LEVEL_W-1] : history[g][2*LEVEL_W-1]),
+            .decide           (s2_valid_reg),
+            .level_reg        (lane_level[g*LEVEL_W+:LEVEL_W]),
+            .index_out_reg    (lane_index[g*`SEC_SYM_IDX_W+:`SEC_SYM_IDX_W]),
+            .soft_reg         (lane_soft[g*`SEC_SOFT_W+:`SEC_SOFT_W]),
+            .error_reg        (lane_error[g*`SEC_ERR_W+:`SEC_ERR_W]),
+            .saturate         (lane_saturate[g])
+        );
+
         assign bank_saturated[g] = 1'b0;
       end
 
@@ -405,8 +465,13 @@ module sec_slicer #(
   end
 
   always @(posedge clk) begin
-    if (reset) ovf_slicer <= 1'b0;
-    else ovf_slicer <= ovf_next;
+    if (reset) begin
+      ovf_slicer <= 1'b0;
+      ovf_train  <= 1'b0;
+    end else begin
+      ovf_slicer <= ovf_next;
+      ovf_train  <= |train_saturated;
+    end
   end
 
   assign dec_valid        = dec_valid_reg;

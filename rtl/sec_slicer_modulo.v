@@ -5,6 +5,8 @@
 // X*32*k from its first entry, shifted. S3 folds z into -16 to 16 with a
 // saturating modulo count k and slices the folded value, and the output stage
 // rounds it to the soft value and forms the error against the folded level.
+// PAM2 decisions take a second path that also subtracts the training
+// feedback, resolves its tap 1 between two candidates and does not fold.
 
 `include "sec_defs.vh"
 
@@ -21,6 +23,12 @@ module sec_slicer_modulo (
     input wire [3*`SEC_UNFOLD_W-1:0] other_lag2,
     input wire [3*`SEC_UNFOLD_W-1:0] other_lag3,
     input wire [3*`SEC_UNFOLD_W-1:0] other_lag4,
+
+    input wire [`SEC_DFE_TABLE_TAPS*`SEC_TFB_NINE_W-1:0] fb_nine,
+    input wire [                       `SEC_SLICE_W-1:0] fb_tail,
+    input wire                                           own_lag2_negative,
+    input wire                                           own_lag3_negative,
+    input wire                                           own_lag4_negative,
 
     input wire decide,
 
@@ -53,6 +61,10 @@ module sec_slicer_modulo (
   localparam signed [RAW_W-1:0] COUNT_MAX = `SEC_FOLD_COUNT_MAX;
   localparam signed [RAW_W-1:0] COUNT_MIN = -`SEC_FOLD_COUNT_MAX;
   localparam [Z_W-1:0] ONE = 1;
+  localparam [Z_W-1:0] TWO = 2;
+  localparam NINE_W = `SEC_TFB_NINE_W;
+  localparam [LEVEL_W-1:0] PAM2_HIGH = 5'd9;
+  localparam [LEVEL_W-1:0] PAM2_LOW = -5'sd9;
   localparam signed [RAW_W-1:0] RAW_ONE = 1;
   localparam signed [ROUND_W-1:0] ROUND_ONE = 1;
   localparam signed [ROUND_W-1:0] SOFT_MAX = 2 ** (SOFT_W - 1) - 1;
@@ -60,14 +72,11 @@ module sec_slicer_modulo (
   localparam signed [ERROR_HIGH_W-1:0] HIGH_MAX = 2 ** (ERROR_HIGH_W - 2) - 1;
   localparam signed [ERROR_HIGH_W-1:0] HIGH_MIN = -(2 ** (ERROR_HIGH_W - 2));
 
-  // Slicing of one folded value, PAM2 or PAM16
+  // PAM16 slicing of one folded value
   function automatic [IDX_W-1:0] slice;
     input [Z_W-1:0] value;
-    input pam2;
     begin
-      if (pam2) begin
-        slice = value[Z_W-1] ? LOW_IDX[IDX_W-1:0] : HIGH_IDX[IDX_W-1:0];
-      end else if (value[Z_W-1:FRAC+IDX_W] == {(Z_W - FRAC - IDX_W) {value[Z_W-1]}}) begin
+      if (value[Z_W-1:FRAC+IDX_W] == {(Z_W - FRAC - IDX_W) {value[Z_W-1]}}) begin
         slice = {~value[FRAC+IDX_W], value[FRAC+IDX_W-1:FRAC+1]};
       end else begin
         slice = value[Z_W-1] ? {IDX_W{1'b0}} : {IDX_W{1'b1}};
@@ -134,6 +143,27 @@ module sec_slicer_modulo (
     end
   endgenerate
 
+  // Training feedback terms, b*9*c with b the sign of the own decision
+  function automatic [Z_W-1:0] feedback_term;
+    input [NINE_W-1:0] nine;
+    input negative;
+    reg [Z_W-1:0] wide;
+    begin
+      wide = {{(Z_W - NINE_W) {nine[NINE_W-1]}}, nine};
+      feedback_term = negative ? ~wide + ONE : wide;
+    end
+  endfunction
+
+  wire [Z_W-1:0] fb_tap1 = {{(Z_W - NINE_W) {fb_nine[NINE_W-1]}}, fb_nine[0+:NINE_W]};
+  wire [Z_W-1:0] fb_tap2 = feedback_term(fb_nine[1*NINE_W+:NINE_W], own_lag2_negative);
+  wire [Z_W-1:0] fb_tap3 = feedback_term(fb_nine[2*NINE_W+:NINE_W], own_lag3_negative);
+  wire [Z_W-1:0] fb_tap4 = feedback_term(fb_nine[3*NINE_W+:NINE_W], own_lag4_negative);
+  wire [Z_W-1:0] fb_tail_wide = {{(Z_W - `SEC_SLICE_W) {fb_tail[`SEC_SLICE_W-1]}}, fb_tail};
+
+  reg  [Z_W-1:0] feedback1_reg;
+  reg  [Z_W-1:0] trained2_reg;
+  reg  [Z_W-1:0] trained2_next;
+
   // S1: y less the tail and the lag 3 and 4 terms
   wire [Z_W-1:0] y_wide = {{(Z_W - `SEC_FFE_OUT_W) {y[`SEC_FFE_OUT_W-1]}}, y};
   wire [Z_W-1:0] tail_wide = {{(Z_W - TAIL_W) {fext_tail[TAIL_W-1]}}, fext_tail};
@@ -149,12 +179,24 @@ module sec_slicer_modulo (
   end
 
   // S2: lag 2 terms
+  // The PAM2 path keeps its own sum, so that the slicer mode of S3 alone
+  // decides whether a decision carries the feedback.
+  reg [Z_W-1:0] lag2_sum;
+
   always @* begin
-    z2_next = z1_reg + term_operand[0] + term_operand[3] + term_operand[6]
+    lag2_sum = term_operand[0] + term_operand[3] + term_operand[6]
         + count_operand[0] + count_operand[3] + count_operand[6]
         + term_carry[0] + term_carry[3] + term_carry[6]
         + count_carry[0] + count_carry[3] + count_carry[6];
+    z2_next = z1_reg + lag2_sum;
+    trained2_next = z1_reg + lag2_sum + ~feedback1_reg + ~fb_tap2 + TWO;
   end
+
+  // S3 on PAM2: tap 1 by a choice of two candidates, no fold
+  wire       [    Z_W-1:0] candidate_high = trained2_reg + ~fb_tap1 + ONE;
+  wire       [    Z_W-1:0] candidate_low = trained2_reg + fb_tap1;
+  wire                     previous_negative = level_reg[UNFOLD_W-1];
+  wire       [    Z_W-1:0] trained = previous_negative ? candidate_low : candidate_high;
 
   // S3: fold and slice
   // The raw count is (z + 16) >>> 5 in level units, from the bits at and
@@ -171,12 +213,16 @@ module sec_slicer_modulo (
     folded_next = {
       z2_reg[Z_W-1:FOLD] - {{(Z_W - FOLD - COUNT_W) {count[COUNT_W-1]}}, count}, z2_reg[FOLD-1:0]
     };
-    index_next = slice(folded_next, cfg_pam2);
+    index_next = slice(folded_next);
     level_folded = {~index_next[IDX_W-1], index_next[IDX_W-2:0], 1'b1};
-    level_next = level_reg;
-    if (decide)
-      level_next = {{(UNFOLD_W - LEVEL_W) {level_folded[LEVEL_W-1]}}, level_folded} +
-          {count, {LEVEL_W{1'b0}}};
+    level_next = {{(UNFOLD_W - LEVEL_W) {level_folded[LEVEL_W-1]}}, level_folded} +
+        {count, {LEVEL_W{1'b0}}};
+    if (cfg_pam2) begin
+      folded_next = trained;
+      index_next = trained[Z_W-1] ? LOW_IDX[IDX_W-1:0] : HIGH_IDX[IDX_W-1:0];
+      level_next = {{(UNFOLD_W - LEVEL_W) {trained[Z_W-1]}}, trained[Z_W-1] ? PAM2_LOW : PAM2_HIGH};
+    end
+    if (!decide) level_next = level_reg;
   end
 
   // Output: soft value and error against the folded level
@@ -228,7 +274,9 @@ module sec_slicer_modulo (
 
   always @(posedge clk) begin
     z1_reg        <= z1_next;
+    feedback1_reg <= fb_tail_wide + fb_tap3 + fb_tap4;
     z2_reg        <= z2_next;
+    trained2_reg  <= trained2_next;
     folded_reg    <= folded_next;
     index_reg     <= index_next;
     index_out_reg <= index_reg;

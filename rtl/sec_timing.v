@@ -60,6 +60,7 @@ module sec_timing #(
 
   localparam [`SEC_STATE_W-1:0] ST_EQUALIZE = `SEC_ST_EQUALIZE;
   localparam [`SEC_STATE_W-1:0] ST_TRACK = `SEC_ST_TRACK;
+  localparam [`SEC_STATE_W-1:0] ST_EXCHANGE = `SEC_ST_EXCHANGE;
 
   // round(value * 2^(GAIN - shift)) mod 2^ACC_W, rounding half up. The bit
   // just below the kept part is bit shift of the value doubled, which is zero
@@ -79,7 +80,8 @@ module sec_timing #(
     end
   endfunction
 
-  wire run = !cfg_master && (train_state == ST_EQUALIZE || train_state == ST_TRACK);
+  wire run = !cfg_master && (train_state == ST_EQUALIZE || train_state == ST_EXCHANGE ||
+                             train_state == ST_TRACK);
 
   // Detector history
   reg [PAIRS*DEC_W-1:0] level_reg;

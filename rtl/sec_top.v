@@ -77,158 +77,165 @@ module sec_top #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Configuration from the register file
-  wire                                       cfg_rate;
-  wire                                       cfg_master;
-  wire                                       cfg_auto_start;
-  wire                                       cfg_auto_retrain;
-  wire                                       cfg_freeze;
-  wire                                       cfg_quiet;
-  wire                                       cfg_filtered;
-  wire [            PAIRS*`SEC_OFFSET_W-1:0] cfg_offset;
-  wire [              PAIRS*`SEC_GAIN_W-1:0] cfg_gain;
-  wire [              PAIRS*`SEC_BULK_W-1:0] cfg_bulk;
-  wire [             PAIRS*`SEC_ALIGN_W-1:0] cfg_align;
-  wire [                                8:0] cfg_clip_level;
-  wire [                               15:0] cfg_clip_holdoff;
-  wire [                               19:0] cfg_cancel_len;
-  wire [                               19:0] cfg_equalize_len;
-  wire [                               19:0] cfg_gear_len;
-  wire [                                4:0] cfg_cancel_check;
-  wire [                               23:0] cfg_mse_eq;
-  wire [                               23:0] cfg_mse_div;
-  wire [                               19:0] cfg_div_count;
-  wire [                                3:0] cfg_mse_leak;
-  wire [                    `SEC_COEF_W-1:0] cfg_ffe_hold;
-  wire                                       cfg_ffe_hold_en;
-  wire [                    `SEC_COEF_W-1:0] cfg_ffe_init;
-  wire [              `SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
-  wire [                                3:0] cfg_timing_pairs;
-  wire [                                4:0] cfg_kp_shift;
-  wire [                                4:0] cfg_ki_shift;
-  wire [                   `SEC_PHASE_W-1:0] cfg_phase_master;
-  wire [                               15:0] cfg_lock_window;
-  wire [                                8:0] cfg_capture_first;
-  wire [                                8:0] cfg_capture_count;
-  wire [                                1:0] cfg_capture_pair;
-  wire [              `SEC_STEP_REGS*32-1:0] cfg_step;
-  wire                                       cmd_start;
-  wire                                       cmd_halt;
-  wire                                       cmd_capture;
-  wire                                       mm_drain;
+  wire cfg_rate;
+  wire cfg_master;
+  wire cfg_auto_start;
+  wire cfg_auto_retrain;
+  wire cfg_freeze;
+  wire cfg_quiet;
+  wire cfg_filtered;
+  wire [PAIRS*`SEC_OFFSET_W-1:0] cfg_offset;
+  wire [PAIRS*`SEC_GAIN_W-1:0] cfg_gain;
+  wire [PAIRS*`SEC_BULK_W-1:0] cfg_bulk;
+  wire [PAIRS*`SEC_ALIGN_W-1:0] cfg_align;
+  wire [8:0] cfg_clip_level;
+  wire [15:0] cfg_clip_holdoff;
+  wire [19:0] cfg_cancel_len;
+  wire [19:0] cfg_equalize_len;
+  wire [19:0] cfg_gear_len;
+  wire [4:0] cfg_cancel_check;
+  wire [23:0] cfg_mse_eq;
+  wire [23:0] cfg_mse_div;
+  wire [19:0] cfg_div_count;
+  wire [3:0] cfg_mse_leak;
+  wire [`SEC_COEF_W-1:0] cfg_ffe_hold;
+  wire cfg_ffe_hold_en;
+  wire [`SEC_COEF_W-1:0] cfg_ffe_init;
+  wire [`SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
+  wire [3:0] cfg_timing_pairs;
+  wire [4:0] cfg_kp_shift;
+  wire [4:0] cfg_ki_shift;
+  wire [`SEC_PHASE_W-1:0] cfg_phase_master;
+  wire [15:0] cfg_lock_window;
+  wire [8:0] cfg_capture_first;
+  wire [8:0] cfg_capture_count;
+  wire [1:0] cfg_capture_pair;
+  wire [`SEC_STEP_REGS*32-1:0] cfg_step;
+  wire cmd_start;
+  wire cmd_halt;
+  wire cmd_capture;
+  wire mm_drain;
 
   // Coefficient bus and swap
-  wire                                       coef_wr_valid;
-  wire [                 `SEC_WIN_OFS_W-1:0] coef_wr_addr;
-  wire [                    `SEC_COEF_W-1:0] coef_wr_data;
-  wire [                                2:0] coef_wr_mask;
-  wire                                       coef_rd_valid;
-  wire                                       coef_rd_bank;
-  wire [                 `SEC_WIN_OFS_W-1:0] coef_rd_addr;
-  wire [                    `SEC_COEF_W-1:0] txhist_rd_data;
-  wire [                    `SEC_COEF_W-1:0] echo_rd_data;
-  wire [                    `SEC_COEF_W-1:0] next_rd_data;
-  wire [                    `SEC_COEF_W-1:0] fext_rd_data;
-  wire [                    `SEC_COEF_W-1:0] ffe_rd_data;
-  wire [                    `SEC_COEF_W-1:0] slicer_rd_data;
-  wire [                    `SEC_COEF_W-1:0] coef_rd_data;
-  wire                                       swap_mark;
-  wire [                                1:0] swap_class;
-  wire                                       swap_pending;
-  wire                                       swap_freeze;
+  wire coef_wr_valid;
+  wire [`SEC_WIN_OFS_W-1:0] coef_wr_addr;
+  wire [`SEC_COEF_W-1:0] coef_wr_data;
+  wire [2:0] coef_wr_mask;
+  wire coef_rd_valid;
+  wire coef_rd_bank;
+  wire [`SEC_WIN_OFS_W-1:0] coef_rd_addr;
+  wire [`SEC_COEF_W-1:0] txhist_rd_data;
+  wire [`SEC_COEF_W-1:0] echo_rd_data;
+  wire [`SEC_COEF_W-1:0] next_rd_data;
+  wire [`SEC_COEF_W-1:0] fext_rd_data;
+  wire [`SEC_COEF_W-1:0] ffe_rd_data;
+  wire [`SEC_COEF_W-1:0] slicer_rd_data;
+  wire [`SEC_COEF_W-1:0] coef_rd_data;
+  wire swap_mark;
+  wire [1:0] swap_class;
+  wire swap_pending;
+  wire swap_freeze;
 
   // Datapath
-  wire                                       ing_valid;
-  wire [              PAIRS*`SEC_TRIM_W-1:0] ing_sample;
-  wire [                          PAIRS-1:0] ing_clip;
-  wire                                       txh_valid;
-  wire [                    PAIRS*SYM_W-1:0] txh_echo_sym;
-  wire [                    PATHS*SYM_W-1:0] txh_next_sym;
-  wire [         PAIRS*ECHO_GROUP*SYM_W-1:0] rgr_echo;
-  wire [         PATHS*NEXT_GROUP*SYM_W-1:0] rgr_next;
-  wire                                       echo_valid;
-  wire [               PAIRS*ECHO_SUM_W-1:0] echo_replica;
-  wire                                       next_valid;
-  wire [               PATHS*NEXT_SUM_W-1:0] next_replica;
-  wire [        PAIRS*ECHO_GROUP*LIVE_W-1:0] echo_grp_rd_data;
-  wire [        PATHS*NEXT_GROUP*LIVE_W-1:0] next_grp_rd_data;
-  wire [      PATHS*FEXT_ENTRIES*LIVE_W-1:0] fext_grp_rd_data;
-  wire                                       res_valid;
-  wire [               PAIRS*`SEC_RES_W-1:0] res_data;
-  wire                                       ffe_valid;
-  wire [           PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out;
+  wire ing_valid;
+  wire [PAIRS*`SEC_TRIM_W-1:0] ing_sample;
+  wire [PAIRS-1:0] ing_clip;
+  wire txh_valid;
+  wire [PAIRS*SYM_W-1:0] txh_echo_sym;
+  wire [PATHS*SYM_W-1:0] txh_next_sym;
+  wire [PAIRS*ECHO_GROUP*SYM_W-1:0] rgr_echo;
+  wire [PATHS*NEXT_GROUP*SYM_W-1:0] rgr_next;
+  wire echo_valid;
+  wire [PAIRS*ECHO_SUM_W-1:0] echo_replica;
+  wire next_valid;
+  wire [PATHS*NEXT_SUM_W-1:0] next_replica;
+  wire [PAIRS*ECHO_GROUP*LIVE_W-1:0] echo_grp_rd_data;
+  wire [PATHS*NEXT_GROUP*LIVE_W-1:0] next_grp_rd_data;
+  wire [PATHS*FEXT_ENTRIES*LIVE_W-1:0] fext_grp_rd_data;
+  wire res_valid;
+  wire [PAIRS*`SEC_RES_W-1:0] res_data;
+  wire ffe_valid;
+  wire [PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out;
   wire [PAIRS*`SEC_FFE_TAPS*`SEC_FFEQ_W-1:0] ffe_live_q;
-  wire [                   PAIRS*TAIL_W-1:0] fext_tail;
-  wire [                   FEXT_TABLE_W-1:0] fext_table;
-  wire                                       dec_valid;
-  wire [              PAIRS*DEC_LEVEL_W-1:0] dec_level;
-  wire [               PAIRS*`SEC_ERR_W-1:0] slc_error;
+  wire [PAIRS*TAIL_W-1:0] fext_tail;
+  wire [FEXT_TABLE_W-1:0] fext_table;
+  wire dec_valid;
+  wire [PAIRS*DEC_LEVEL_W-1:0] dec_level;
+  wire [PAIRS*`SEC_ERR_W-1:0] slc_error;
 
   // Capture stream for the diagnostics unit
-  wire                                       cap_valid;
-  wire [                               31:0] cap_index;
+  wire cap_valid;
+  wire [31:0] cap_index;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Training
-  wire [                    `SEC_GEAR_W-1:0] train_gear;
-  wire                                       init_busy;
-  wire                                       init_due;
-  wire                                       init_start;
-  wire                                       train_fail;
-  wire                                       diverge;
-  wire                                       train_done;
-  wire [               PAIRS*`SEC_SNR_W-1:0] snr;
-  wire [               PAIRS*`SEC_MSE_W-1:0] mse;
-  wire                                       tx_quiet = cfg_quiet | (train_state == `SEC_ST_QUIET);
-  wire                                       slice_pam2 = train_state == `SEC_ST_EQUALIZE;
+  wire [`SEC_GEAR_W-1:0] train_gear;
+  wire init_busy;
+  wire init_due;
+  wire init_start;
+  wire train_fail;
+  wire diverge;
+  wire train_done;
+  wire [PAIRS*`SEC_SNR_W-1:0] snr;
+  wire [PAIRS*`SEC_MSE_W-1:0] mse;
+  wire tx_quiet = cfg_quiet | (train_state == `SEC_ST_QUIET);
+  wire slice_pam2 = train_state == `SEC_ST_EQUALIZE || train_state == `SEC_ST_EXCHANGE;
+  wire exchange_pass;
+  wire set_ready;
+  wire set_ready_event;
+  wire precoder_armed;
+  wire partner_armed;
+  wire [19:0] cfg_exchange_len;
 
   // Adaptation
-  wire [                                2:0] echo_grp_index;
-  wire [                          PAIRS-1:0] echo_grp_wr_en;
-  wire [                                2:0] echo_grp_wr_index;
-  wire [        PAIRS*ECHO_GROUP*LIVE_W-1:0] echo_grp_wr_data;
-  wire [                                2:0] next_grp_index;
-  wire [                          PATHS-1:0] next_grp_wr_en;
-  wire [                                2:0] next_grp_wr_index;
-  wire [        PATHS*NEXT_GROUP*LIVE_W-1:0] next_grp_wr_data;
-  wire [                                2:0] fext_grp_index;
-  wire [                          PATHS-1:0] fext_grp_wr_en;
-  wire [                                2:0] fext_grp_wr_index;
-  wire [      PATHS*FEXT_ENTRIES*LIVE_W-1:0] fext_grp_wr_data;
-  wire [                                2:0] rgr_group;
-  wire [                                5:0] rgr_lag;
-  wire [                          PAIRS-1:0] ffe_upd_en;
-  wire [                          PAIRS-1:0] ffe_upd_negative;
-  wire [                                4:0] ffe_shift;
-  wire                                       ffe_hold_en;
-  wire                                       ffe_init;
-  wire [                          PAIRS-1:0] dfe_upd_en;
-  wire [                          PAIRS-1:0] dfe_upd_negative;
-  wire [                                4:0] dfe_upd_shift;
-  wire                                       dfe_init;
-  wire                                       thp_init;
-  wire                                       adapt_frozen;
-  wire                                       ovf_cancel;
-  wire                                       ovf_fext_update;
+  wire [2:0] echo_grp_index;
+  wire [PAIRS-1:0] echo_grp_wr_en;
+  wire [2:0] echo_grp_wr_index;
+  wire [PAIRS*ECHO_GROUP*LIVE_W-1:0] echo_grp_wr_data;
+  wire [2:0] next_grp_index;
+  wire [PATHS-1:0] next_grp_wr_en;
+  wire [2:0] next_grp_wr_index;
+  wire [PATHS*NEXT_GROUP*LIVE_W-1:0] next_grp_wr_data;
+  wire [2:0] fext_grp_index;
+  wire [PATHS-1:0] fext_grp_wr_en;
+  wire [2:0] fext_grp_wr_index;
+  wire [PATHS*FEXT_ENTRIES*LIVE_W-1:0] fext_grp_wr_data;
+  wire [2:0] rgr_group;
+  wire [5:0] rgr_lag;
+  wire [PAIRS-1:0] ffe_upd_en;
+  wire [PAIRS-1:0] ffe_upd_negative;
+  wire [4:0] ffe_shift;
+  wire ffe_hold_en;
+  wire ffe_init;
+  wire [PAIRS-1:0] dfe_upd_en;
+  wire [PAIRS-1:0] dfe_upd_negative;
+  wire [4:0] dfe_upd_shift;
+  wire dfe_init;
+  wire thp_init;
+  wire adapt_frozen;
+  wire ovf_cancel;
+  wire ovf_fext_update;
 
   // Diagnostics and timing recovery
-  wire [                          PAIRS-1:0] diag_hold;
-  wire                                       capture_busy;
-  wire                                       capture_done;
-  wire                                       timing_lock;
-  wire                                       lock_lost;
-  wire                                       ovf_timing;
+  wire [PAIRS-1:0] diag_hold;
+  wire capture_busy;
+  wire capture_done;
+  wire timing_lock;
+  wire lock_lost;
+  wire ovf_timing;
 
   // Events
-  wire                                       ovf_ingress;
-  wire                                       ovf_ffe;
-  wire                                       ovf_fext;
-  wire                                       ovf_slicer;
-  wire                                       ovf_thp;
-  wire                                       cadence_err;
+  wire ovf_ingress;
+  wire ovf_ffe;
+  wire ovf_fext;
+  wire ovf_slicer;
+  wire ovf_thp;
+  wire ovf_train;
+  wire cadence_err;
 
   // OVF_FEXT is raised by the adapter's FEXT updates as well as by sec_fext
-  wire                                       ovf_fext_any = ovf_fext | ovf_fext_update;
+  wire ovf_fext_any = ovf_fext | ovf_fext_update;
 
   assign coef_rd_data = txhist_rd_data | echo_rd_data | next_rd_data | fext_rd_data |
                         ffe_rd_data | slicer_rd_data;
@@ -304,6 +311,9 @@ module sec_top #(
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
       .cfg_step               (cfg_step),
+      .cfg_exchange_len       (cfg_exchange_len),
+      .partner_armed          (partner_armed),
+      .precoder_armed         (precoder_armed),
       .cmd_start              (cmd_start),
       .cmd_halt               (cmd_halt),
       .cmd_capture            (cmd_capture),
@@ -325,13 +335,16 @@ module sec_top #(
       .ovf_fext               (ovf_fext_any),
       .ovf_ffe                (ovf_ffe),
       .ovf_slicer             (ovf_slicer),
-      .ovf_thp                (ovf_thp),
+      .ovf_thp                (ovf_thp | ovf_train),
       .train_fail             (train_fail),
       .diverge                (diverge),
       .train_done             (train_done),
       .lock_lost              (lock_lost),
       .capture_done           (capture_done),
-      .ovf_timing             (ovf_timing)
+      .ovf_timing             (ovf_timing),
+      .exchange_pass          (exchange_pass),
+      .set_ready              (set_ready),
+      .set_ready_event        (set_ready_event)
   );
 
   sec_ingress u_ingress (
@@ -532,6 +545,7 @@ module sec_top #(
       .reset           (reset),
       .cfg_rate        (cfg_rate),
       .cfg_pam2        (slice_pam2),
+      .train_equalize  (train_state == `SEC_ST_EQUALIZE),
       .ffe_valid       (ffe_valid),
       .ffe_out         (ffe_out),
       .fext_tail       (fext_tail),
@@ -555,10 +569,12 @@ module sec_top #(
       .m_decision_valid(m_decision_valid),
       .m_decision_data (m_decision_data),
       .slc_error       (slc_error),
-      .ovf_slicer      (ovf_slicer)
+      .ovf_slicer      (ovf_slicer),
+      .ovf_train       (ovf_train)
   );
 
   sec_train #(
+      .THP      (THP),
       .ECHO_TAPS(ECHO_TAPS)
   ) u_train (
       .clk             (clk),
@@ -576,6 +592,9 @@ module sec_top #(
       .cfg_mse_div     (cfg_mse_div),
       .cfg_div_count   (cfg_div_count),
       .cfg_mse_leak    (cfg_mse_leak),
+      .cfg_exchange_len(cfg_exchange_len),
+      .precoder_armed  (precoder_armed),
+      .partner_armed   (partner_armed),
       .cmd_start       (cmd_start),
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
@@ -594,6 +613,9 @@ module sec_top #(
       .diverge         (diverge),
       .train_done      (train_done),
       .retrain_req     (retrain_req),
+      .exchange_pass   (exchange_pass),
+      .set_ready       (set_ready),
+      .set_ready_event (set_ready_event),
       .snr             (snr),
       .mse             (mse)
   );

@@ -3,10 +3,13 @@
 // per-pair monitors at the last beat of CANCEL and EQUALIZE, and restarts
 // training on a failed check, divergence in TRACK or a rate change. A restart
 // that meets a pending swap waits, with the state held, until the swap ends.
+// The THP build runs EXCHANGE between EQUALIZE and TRACK, and leaves it for
+// TRACK only if both precoder swaps of the link are armed.
 
 `include "sec_defs.vh"
 
 module sec_train #(
+    parameter THP       = 0,
     parameter ECHO_TAPS = `SEC_ECHO_TAPS
 ) (
     input wire clk,
@@ -26,6 +29,12 @@ module sec_train #(
     input wire [23:0] cfg_mse_div,
     input wire [19:0] cfg_div_count,
     input wire [ 3:0] cfg_mse_leak,
+    // The DFE build never exchanges
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [19:0] cfg_exchange_len,
+    input wire        precoder_armed,
+    input wire        partner_armed,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire cmd_start,
     input wire cmd_halt,
@@ -47,6 +56,9 @@ module sec_train #(
     output wire                             diverge,
     output wire                             train_done,
     output wire                             retrain_req,
+    output wire                             exchange_pass,
+    output wire                             set_ready,
+    output wire                             set_ready_event,
     output wire [`SEC_PAIRS*`SEC_SNR_W-1:0] snr,
     output wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse
 );
@@ -73,6 +85,7 @@ module sec_train #(
   localparam [STATE_W-1:0] ST_QUIET = `SEC_ST_QUIET;
   localparam [STATE_W-1:0] ST_EQUALIZE = `SEC_ST_EQUALIZE;
   localparam [STATE_W-1:0] ST_TRACK = `SEC_ST_TRACK;
+  localparam [STATE_W-1:0] ST_EXCHANGE = `SEC_ST_EXCHANGE;
 
   wire beat = s_sample_valid;
 
@@ -82,7 +95,7 @@ module sec_train #(
   // Monitor controls
   wire in_init_next = (state_next == ST_INIT);
   wire take_error = slc_valid && (state_reg == ST_IDLE || state_reg == ST_EQUALIZE ||
-                                  state_reg == ST_TRACK);
+                                  state_reg == ST_EXCHANGE || state_reg == ST_TRACK);
   wire take_sample = res_valid && (state_reg == ST_CANCEL);
   wire in_track = (state_reg == ST_TRACK);
 
@@ -159,6 +172,7 @@ module sec_train #(
     case (state_reg)
       ST_INIT: phase_len = INIT_LEN;
       ST_CANCEL, ST_QUIET: phase_len = {2'b00, cfg_cancel_len};
+      ST_EXCHANGE: phase_len = {2'b00, cfg_exchange_len};
       default: phase_len = {2'b00, cfg_equalize_len};
     endcase
 
@@ -170,7 +184,7 @@ module sec_train #(
   end
 
   wire timed_phase = (state_reg == ST_INIT || state_reg == ST_CANCEL || state_reg == ST_QUIET ||
-                      state_reg == ST_EQUALIZE);
+                      state_reg == ST_EQUALIZE || state_reg == ST_EXCHANGE);
 
   // Restart control
   reg rate_reg;
@@ -192,11 +206,15 @@ module sec_train #(
   reg diverge_next;
   reg done_reg;
   reg done_next;
+  reg ready_reg;
+  reg ready_event_reg;
 
   // Events are not taken again while a restart waits for its swap
   wire last_beat = beat && timed_phase && !deferred_reg && (position_reg >= phase_len);
+  wire both_armed = precoder_armed && partner_armed;
   wire fail_event = last_beat && ((state_reg == ST_CANCEL && !cancel_pass) ||
-                                  (state_reg == ST_EQUALIZE && !equalize_pass));
+                                  (state_reg == ST_EQUALIZE && !equalize_pass) ||
+                                  (state_reg == ST_EXCHANGE && !both_armed));
   wire diverge_event = in_track && !deferred_reg && |diverge_pair;
   wire rate_event = (cfg_rate != rate_reg) && (state_reg != ST_IDLE) && !deferred_reg;
   wire restart_wanted = fail_event || diverge_event || rate_event || deferred_reg;
@@ -235,6 +253,10 @@ module sec_train #(
         ST_INIT:   state_next = cfg_master ? ST_CANCEL : ST_QUIET;
         ST_CANCEL: state_next = cfg_master ? ST_QUIET : ST_EQUALIZE;
         ST_QUIET:  state_next = cfg_master ? ST_EQUALIZE : ST_CANCEL;
+        ST_EQUALIZE: begin
+          state_next = (THP != 0) ? ST_EXCHANGE : ST_TRACK;
+          done_next  = THP == 0;
+        end
         default: begin
           state_next = ST_TRACK;
           done_next  = 1'b1;
@@ -276,6 +298,8 @@ module sec_train #(
       fail_reg <= 1'b0;
       diverge_reg <= 1'b0;
       done_reg <= 1'b0;
+      ready_reg <= 1'b0;
+      ready_event_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       position_reg <= position_next;
@@ -290,6 +314,8 @@ module sec_train #(
       fail_reg <= fail_next;
       diverge_reg <= diverge_next;
       done_reg <= done_next;
+      ready_reg <= THP != 0 && (state_reg == ST_EXCHANGE || state_reg == ST_TRACK);
+      ready_event_reg <= THP != 0 && entry && state_next == ST_EXCHANGE;
     end
   end
 
@@ -299,16 +325,19 @@ module sec_train #(
     rate_reg <= cfg_rate;
   end
 
-  assign train_state = state_reg;
-  assign train_gear  = gear_reg;
-  assign init_busy   = init_busy_reg;
-  assign init_due    = deferred_reg || (after_reset_reg && cfg_auto_start);
-  assign init_start  = init_start_reg;
-  assign train_fail  = fail_reg;
-  assign diverge     = diverge_reg;
-  assign train_done  = done_reg;
-  assign retrain_req = retrain_reg;
-  assign snr         = snr_all;
-  assign mse         = mse_all;
+  assign train_state     = state_reg;
+  assign train_gear      = gear_reg;
+  assign init_busy       = init_busy_reg;
+  assign init_due        = deferred_reg || (after_reset_reg && cfg_auto_start);
+  assign init_start      = init_start_reg;
+  assign train_fail      = fail_reg;
+  assign diverge         = diverge_reg;
+  assign train_done      = done_reg;
+  assign retrain_req     = retrain_reg;
+  assign exchange_pass   = (state_reg == ST_EXCHANGE) && (state_next == ST_TRACK);
+  assign set_ready       = ready_reg;
+  assign set_ready_event = ready_event_reg;
+  assign snr             = snr_all;
+  assign mse             = mse_all;
 
 endmodule

@@ -102,7 +102,8 @@ module sec_top_chk (
       `SEC_ST_INIT:     return to == `SEC_ST_CANCEL || to == `SEC_ST_QUIET;
       `SEC_ST_CANCEL:   return to == `SEC_ST_QUIET || to == `SEC_ST_EQUALIZE;
       `SEC_ST_QUIET:    return to == `SEC_ST_CANCEL || to == `SEC_ST_EQUALIZE;
-      `SEC_ST_EQUALIZE: return to == `SEC_ST_TRACK;
+      `SEC_ST_EQUALIZE: return to == `SEC_ST_TRACK || to == `SEC_ST_EXCHANGE;
+      `SEC_ST_EXCHANGE: return to == `SEC_ST_TRACK;
       default:          return 1'b0;
     endcase
   endfunction
@@ -116,7 +117,7 @@ module sec_top_chk (
   end
 
   a_state_known :
-  assert property (@(posedge clk) !reset |-> train_state <= `SEC_ST_TRACK);
+  assert property (@(posedge clk) !reset |-> train_state <= `SEC_ST_EXCHANGE);
 
   a_state_idle_after_reset :
   assert property (@(posedge clk) $fell(reset) |-> train_state == `SEC_ST_IDLE);

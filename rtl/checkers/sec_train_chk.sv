@@ -3,6 +3,7 @@
 `include "sec_defs.vh"
 
 module sec_train_chk #(
+    parameter int THP     = 0,
     parameter int POWER_W = 31 + `SEC_MON_FRAC
 ) (
     input logic                             clk,
@@ -27,6 +28,11 @@ module sec_train_chk #(
     input logic                             diverge,
     input logic                             train_done,
     input logic                             retrain_req,
+    input logic                             precoder_armed,
+    input logic                             partner_armed,
+    input logic                             exchange_pass,
+    input logic                             set_ready,
+    input logic                             set_ready_event,
     input logic [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
     input logic [`SEC_PAIRS*`SEC_SNR_W-1:0] snr,
     input logic [   `SEC_PAIRS*POWER_W-1:0] raw_power,
@@ -40,6 +46,8 @@ module sec_train_chk #(
   localparam logic [2:0] QUIET = `SEC_ST_QUIET;
   localparam logic [2:0] EQUALIZE = `SEC_ST_EQUALIZE;
   localparam logic [2:0] TRACK = `SEC_ST_TRACK;
+  localparam logic [2:0] EXCHANGE = `SEC_ST_EXCHANGE;
+  localparam logic [2:0] LAST_STATE = (THP != 0) ? EXCHANGE : TRACK;
 
   function automatic logic legal_move(logic [2:0] from, logic [2:0] to);
     if (to == from || to == IDLE) return 1'b1;
@@ -48,7 +56,8 @@ module sec_train_chk #(
       INIT: return to == CANCEL || to == QUIET;
       CANCEL: return to == INIT || to == QUIET || to == EQUALIZE;
       QUIET: return to == INIT || to == CANCEL || to == EQUALIZE;
-      EQUALIZE: return to == INIT || to == TRACK;
+      EQUALIZE: return to == INIT || to == ((THP != 0) ? EXCHANGE : TRACK);
+      EXCHANGE: return THP != 0 && (to == INIT || to == TRACK);
       TRACK: return to == INIT;
       default: return 1'b0;
     endcase
@@ -60,6 +69,7 @@ module sec_train_chk #(
   logic                    auto_retrain_before;
   logic                    cause_before;
   logic                    reentry_before;
+  logic                    pass_before;
   logic [             1:0] reset_before;
 
   wire                     cause = fail_event || diverge_event || rate_event || deferred_reg;
@@ -70,12 +80,13 @@ module sec_train_chk #(
     auto_retrain_before <= cfg_auto_retrain;
     cause_before <= cause;
     reentry_before <= cmd_start || restart_fire;
+    pass_before <= exchange_pass;
     reset_before <= {reset_before[0], reset};
   end
 
   // States and moves
   a_state_legal :
-  assert property (@(posedge clk) disable iff (reset) train_state <= TRACK);
+  assert property (@(posedge clk) disable iff (reset) train_state <= LAST_STATE);
 
   a_move_legal :
   assert property (@(posedge clk) disable iff (reset) legal_move(state_before, train_state));
@@ -135,11 +146,33 @@ module sec_train_chk #(
 
   a_done_on_track :
   assert property (@(posedge clk) disable iff (reset)
-      train_done |-> train_state == TRACK && state_before == EQUALIZE);
+      train_done |-> train_state == TRACK && state_before == ((THP != 0) ? EXCHANGE : EQUALIZE));
 
   a_fail_after_check :
   assert property (@(posedge clk) disable iff (reset)
-      train_fail |-> state_before == CANCEL || state_before == EQUALIZE);
+      train_fail |-> state_before == CANCEL || state_before == EQUALIZE ||
+      state_before == EXCHANGE);
+
+  // Link-wide TRACK entry
+  a_track_needs_both_arms :
+  assert property (@(posedge clk) disable iff (reset)
+      exchange_pass |-> precoder_armed && partner_armed && beat);
+
+  a_exchange_pass_enters_track :
+  assert property (@(posedge clk) disable iff (reset) exchange_pass |=> train_state == TRACK);
+
+  a_track_entry_passed :
+  assert property (@(posedge clk) disable iff (reset)
+      train_state == TRACK && state_before == EXCHANGE |-> pass_before);
+
+  a_set_ready_state :
+  assert property (@(posedge clk) disable iff (reset)
+      reset_before == 2'b00 |-> set_ready ==
+      (THP != 0 && (state_before == EXCHANGE || state_before == TRACK)));
+
+  a_set_ready_event :
+  assert property (@(posedge clk) disable iff (reset)
+      set_ready_event |-> train_state == EXCHANGE && state_before != EXCHANGE);
 
   a_diverge_after_track :
   assert property (@(posedge clk) disable iff (reset) diverge |-> state_before == TRACK);
@@ -207,7 +240,9 @@ module sec_train_chk #(
 
 endmodule
 
-bind sec_train sec_train_chk u_chk (
+bind sec_train sec_train_chk #(
+    .THP(THP)
+) u_chk (
     .clk(clk),
     .reset(reset),
     .beat(beat),
@@ -230,6 +265,11 @@ bind sec_train sec_train_chk u_chk (
     .diverge(diverge),
     .train_done(train_done),
     .retrain_req(retrain_req),
+    .precoder_armed(precoder_armed),
+    .partner_armed(partner_armed),
+    .exchange_pass(exchange_pass),
+    .set_ready(set_ready),
+    .set_ready_event(set_ready_event),
     .mse(mse),
     .snr(snr),
     .raw_power(raw_power),

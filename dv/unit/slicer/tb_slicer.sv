@@ -62,6 +62,7 @@ module tb_slicer;
       .reset           (reset),
       .cfg_rate        (cfg_rate),
       .cfg_pam2        (cfg_pam2),
+      .train_equalize  (1'b0),
       .ffe_valid       (ffe_valid),
       .ffe_out         (ffe_out),
       .fext_tail       (fext_tail),
@@ -85,7 +86,8 @@ module tb_slicer;
       .m_decision_valid(m_decision_valid),
       .m_decision_data (m_decision_data),
       .slc_error       (slc_error),
-      .ovf_slicer      (ovf_slicer)
+      .ovf_slicer      (ovf_slicer),
+      .ovf_train       ()
   );
 
   // Expected values of the current cycle

@@ -119,3 +119,24 @@ test-thp_fext_200: $(THP_DIR)/fext/Vtb_fext
 	$< $(THP_RAND) +verilator+seed+72 +seed=72 +rate=1 +group=0
 test-thp_fext_small_200: $(THP_DIR)/fext_small/Vtb_fext
 	$< $(THP_RAND) +verilator+seed+73 +seed=73 +rate=1 +group=1
+
+# The training feedback filter: PAM2 decisions with its first tap, dithered
+# updates gated by the state, saturation, INIT and reads of the frozen set
+TESTS += thp_train_fb_400 thp_train_fb_200
+
+$(THP_DIR)/train_fb/Vtb_train_fb: dv/unit/thp/tb_train_fb.sv $(SLICER_RTL) rtl/sec_defs.vh
+	@mkdir -p $(THP_DIR)
+	flock $(THP_DIR)/.lock_train_fb $(VERILATOR) $(THP_VFLAGS) --top-module tb_train_fb \
+	  -Mdir $(THP_DIR)/train_fb dv/unit/thp/tb_train_fb.sv $(SLICER_RTL)
+
+define THP_TRAIN_FB_TEST
+.PHONY: test-thp_train_fb_$(1)
+test-thp_train_fb_$(1): $(THP_DIR)/train_fb/Vtb_train_fb dv/unit/thp/train_fb_case.py \
+  dv/unit/thp/train_fb_ref.py dv/unit/thp/thp_ref.py
+	cd dv/unit/thp && $(PYTHON) train_fb_case.py --case train_fb_$(1) --seed $(2) \
+	  --out $(abspath $(THP_DIR))/train_fb_$(1).txt
+	$(THP_DIR)/train_fb/Vtb_train_fb $(THP_RAND) +verilator+seed+$(2) \
+	  +case=$(THP_DIR)/train_fb_$(1).txt
+endef
+$(eval $(call THP_TRAIN_FB_TEST,400,81))
+$(eval $(call THP_TRAIN_FB_TEST,200,82))

@@ -78,8 +78,9 @@ def slice_index(f, pam2):
 
 
 def decide(z, pam2):
-    """(index, soft, error, u, clipped) of one slicer value z."""
-    k, f = fold(z)
+    """(index, soft, error, u, clipped) of one slicer value z. A PAM2
+    decision carries no modulo and is not folded."""
+    k, f = (0, z) if pam2 else fold(z)
     index = slice_index(f, pam2)
     a = level_of(index)
     soft, soft_clip = saturate((f + (1 << (SOFT_SHIFT - 1))) >> SOFT_SHIFT, SOFT_W)
