@@ -242,7 +242,7 @@
 `define SEC_STAT_LOCK        3
 `define SEC_STAT_FROZEN      4
 `define SEC_STAT_SET_READY   5
-`define SEC_STAT_ARMED       6
+`define SEC_STAT_PRECODER_ARMED 6
 `define SEC_STAT_STATE_LSB   8
 
 // IRQ_STATUS bits

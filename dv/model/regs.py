@@ -86,9 +86,11 @@ def _fields(build):
         ("CMD", cmd, "SWAP", sec("CMD_SWAP"), sec("CMD_SWAP"), "CMD", 0),
         ("CMD", cmd, "SWAP_CLASS", sec("CMD_CLASS_LSB") + 1, sec("CMD_CLASS_LSB"), "CMD", 0),
         ("CMD", cmd, "CAPTURE", sec("CMD_CAPTURE"), sec("CMD_CAPTURE"), "CMD", 0),
+        ("CMD", cmd, "ARM", sec("CMD_ARM"), sec("CMD_ARM"), "CMD", 0),
     ]
     status = sec("REG_STATUS")
-    for name in ("SWAP_PENDING", "INIT_BUSY", "CAPTURE_BUSY", "LOCK", "FROZEN"):
+    for name in ("SWAP_PENDING", "INIT_BUSY", "CAPTURE_BUSY", "LOCK", "FROZEN", "SET_READY",
+                 "PRECODER_ARMED"):
         bit = sec("STAT_" + name)
         rows.append(("STATUS", status, name, bit, bit, "RO", 0))
     rows.append(("STATUS", status, "TRAIN_STATE", sec("STAT_STATE_LSB") + sec("STATE_W") - 1,
@@ -96,7 +98,7 @@ def _fields(build):
     irq = sec("REG_IRQ_STATUS")
     for name in ("SWAP_DONE", "CADENCE", "OVF_INGRESS", "OVF_CANCEL", "OVF_FEXT", "OVF_FFE",
                  "OVF_SLICER", "OVF_THP", "TRAIN_FAIL", "DIVERGE", "TRAIN_DONE", "LOCK_LOST",
-                 "CAPTURE_DONE", "OVF_TIMING"):
+                 "CAPTURE_DONE", "OVF_TIMING", "SET_READY"):
         bit = sec("IRQ_" + name)
         rows.append(("IRQ_STATUS", irq, "CADENCE_ERR" if name == "CADENCE" else name, bit, bit, "W1C", 0))
     rows.append(("IRQ_STATUS", irq, "CLIP", sec("IRQ_CLIP_LSB") + PAIRS - 1, sec("IRQ_CLIP_LSB"), "W1C", 0))
@@ -136,6 +138,8 @@ def _fields(build):
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "FIRST", 8, 0, "RW", 0),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "COUNT", 24, 16, "RW", build.echo_taps),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),
+        ("EXCHANGE_LEN", sec("REG_EXCHANGE_LEN"), "LEN", 19, 0, "RW", 0x02000),
+        ("LINK", sec("REG_LINK"), "PARTNER_ARMED", 0, 0, "RW", 0),
     ]
     step_words = step_reset_words()
     for c, class_name in enumerate(STEP_CLASSES):

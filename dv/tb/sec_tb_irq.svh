@@ -15,7 +15,7 @@ localparam int IRQ_QUIET_CYCLES = 2000;
 string irq_names[`SEC_IRQ_W] = '{
     "SWAP_DONE", "CADENCE_ERR", "CLIP_0", "CLIP_1", "CLIP_2", "CLIP_3", "OVF_INGRESS",
     "OVF_CANCEL", "OVF_FEXT", "OVF_FFE", "OVF_SLICER", "OVF_THP", "TRAIN_FAIL", "DIVERGE",
-    "TRAIN_DONE", "LOCK_LOST", "CAPTURE_DONE", "OVF_TIMING"
+    "TRAIN_DONE", "LOCK_LOST", "CAPTURE_DONE", "OVF_TIMING", "SET_READY"
 };
 
 string irq_results[$];

@@ -48,7 +48,7 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_TAPS2, "TAPS2", REG_RO, (32'(FFE_PRE) << 8) | 32'(FEXT_TAPS), 32'h0000_ffff);
   reg_add(`SEC_REG_CTRL, "CTRL", REG_RW, `SEC_CTRL_RESET, 32'h0000_007f);
   reg_add(`SEC_REG_CMD, "CMD", REG_CMD, 32'h0, 32'h0000_0077);
-  reg_add(`SEC_REG_STATUS, "STATUS", REG_RO, 32'h0, 32'h0000_071f);
+  reg_add(`SEC_REG_STATUS, "STATUS", REG_RO, 32'h0, 32'h0000_077f);
   reg_add(`SEC_REG_IRQ_STATUS, "IRQ_STATUS", REG_W1C, 32'h0, (32'd1 << `SEC_IRQ_W) - 1);
   reg_add(`SEC_REG_IRQ_ENABLE, "IRQ_ENABLE", REG_RW, 32'h0, (32'd1 << `SEC_IRQ_W) - 1);
   for (int p = 0; p < PAIRS; p++) begin
@@ -75,6 +75,8 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_LOCK_CFG, "LOCK_CFG", REG_RW, 32'h0000_0100, 32'h0000_ffff);
   reg_add(`SEC_REG_PHASE, "PHASE", REG_RO, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_CAPTURE_CFG, "CAPTURE_CFG", REG_RW, 32'h0140_0000, 32'h31ff_01ff);
+  reg_add(`SEC_REG_EXCHANGE_LEN, "EXCHANGE_LEN", REG_RW, 32'h0000_2000, 32'h000f_ffff);
+  reg_add(`SEC_REG_LINK, "LINK", REG_RW, 32'h0, 32'h0000_0001);
   for (int c = 0; c < `SEC_STEP_REGS; c++)
     reg_add(`SEC_REG_STEP0 + c, $sformatf("STEP_%0d_%0d", c / 3, c % 3), REG_RW, step_reset[c],
             32'h1f1f_1f1f);

@@ -64,3 +64,21 @@ test-train_small_unit_400: $(TRAIN_DIR)/small/Vtb_train $(TRAIN_PY)
 	  --out $(abspath $(TRAIN_DIR))/small_unit_400.txt
 	$(TRAIN_DIR)/small/Vtb_train $(TRAIN_RAND) +verilator+seed+67 \
 	  +case=$(TRAIN_DIR)/small_unit_400.txt
+
+# EXCHANGE and the link-wide TRACK entry of the THP build, against the
+# testbench's own reference of the sequencer rules
+TESTS += train_exchange_400 train_exchange_200
+
+define TRAIN_EXCHANGE_TEST
+$(TRAIN_DIR)/exchange_$(1)/Vtb_train_exchange: dv/unit/train/tb_train_exchange.sv $(TRAIN_RTL) \
+  rtl/sec_defs.vh
+	@mkdir -p $(TRAIN_DIR)
+	flock $(TRAIN_DIR)/.lock_exchange_$(1) $(VERILATOR) $(TRAIN_VFLAGS) --top-module tb_train_exchange \
+	  -GRATE=$(2) -Mdir $(TRAIN_DIR)/exchange_$(1) dv/unit/train/tb_train_exchange.sv $(TRAIN_RTL)
+
+.PHONY: test-train_exchange_$(1)
+test-train_exchange_$(1): $(TRAIN_DIR)/exchange_$(1)/Vtb_train_exchange
+	$$< $(TRAIN_RAND) +verilator+seed+7$(2)
+endef
+$(eval $(call TRAIN_EXCHANGE_TEST,400,0))
+$(eval $(call TRAIN_EXCHANGE_TEST,200,1))
