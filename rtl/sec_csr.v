@@ -122,7 +122,7 @@ module sec_csr #(
 );
 
   wire                  probe_valid;
-  wire [`SEC_CMD_W-1:0] probe_fields;
+  wire [`SEC_COMMAND_W-1:0] probe_fields;
   wire                  probe_error;
   wire                  reg_wr_valid;
   wire [           7:0] reg_wr_index;

@@ -21,7 +21,7 @@ module sec_csr_ctl #(
     input  wire                  probe_valid,
     // Bit 3 of CMD is reserved and reads zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`SEC_CMD_W-1:0] probe_fields,
+    input  wire [`SEC_COMMAND_W-1:0] probe_fields,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                  probe_error,
 

@@ -27,7 +27,7 @@ module sec_csr_map #(
   localparam [31:0] BASE_FFE = {20'd0, `SEC_OFS_FFE};
   localparam [31:0] BASE_DFE = {20'd0, `SEC_OFS_DFE};
   localparam [31:0] BASE_THP = {20'd0, `SEC_OFS_THP};
-  localparam [31:0] BASE_TRAIN = {20'd0, `SEC_OFS_TRAIN_FB};
+  localparam [31:0] BASE_TRAIN = {20'd0, `SEC_OFS_TRAINING};
 
   // Each filter keeps its full-size stride, so reduced builds leave holes
   wire [PAIRS-1:0] echo_hit;

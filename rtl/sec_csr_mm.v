@@ -33,7 +33,7 @@ module sec_csr_mm #(
     output wire                       s_mm_writeresponsevalid,
 
     output wire                  probe_valid,
-    output wire [`SEC_CMD_W-1:0] probe_fields,
+    output wire [`SEC_COMMAND_W-1:0] probe_fields,
     input  wire                  probe_error,
     input  wire                  swap_pending,
     input  wire                  precoder_armed,
@@ -248,7 +248,7 @@ module sec_csr_mm #(
   // A CMD beat is judged as it enters, and a window beat is locked by a
   // swap pending either when it was taken or when it enters.
   assign probe_valid  = enter_valid && !enter_drain && (enter_addr == CMD_ADDR);
-  assign probe_fields = enter_data[`SEC_CMD_W-1:0] & {`SEC_CMD_W{enter_be[0]}};
+  assign probe_fields = enter_data[`SEC_COMMAND_W-1:0] & {`SEC_COMMAND_W{enter_be[0]}};
 
   // Write pipeline
   wire result_valid;

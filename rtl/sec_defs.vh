@@ -176,7 +176,7 @@
 `define SEC_OFS_FFE          12'hC00
 `define SEC_OFS_DFE          12'hC80
 `define SEC_OFS_THP          12'hD00
-`define SEC_OFS_TRAIN_FB     12'hD80
+`define SEC_OFS_TRAINING     12'hD80
 
 `define SEC_REG_ID           14'h000
 `define SEC_REG_BUILD        14'h001
@@ -233,7 +233,7 @@
 `define SEC_CMD_CLASS_LSB    4
 `define SEC_CMD_CAPTURE      6
 `define SEC_CMD_ARM          7
-`define SEC_CMD_W            8
+`define SEC_COMMAND_W        8
 
 // STATUS fields
 `define SEC_STAT_SWAP_PENDING 0

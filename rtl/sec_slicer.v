@@ -103,8 +103,8 @@ module sec_slicer #(
     /* verilator lint_on UNUSEDSIGNAL */
     reg in_window;
     begin
-      offset = address - `SEC_OFS_TRAIN_FB;
-      in_window = !bank && address >= `SEC_OFS_TRAIN_FB && offset < PAIRS * `SEC_THP_TAPS;
+      offset = address - `SEC_OFS_TRAINING;
+      in_window = !bank && address >= `SEC_OFS_TRAINING && offset < PAIRS * `SEC_THP_TAPS;
       if (offset < `SEC_THP_TAPS) pair = 2'd0;
       else if (offset < 2 * `SEC_THP_TAPS) pair = 2'd1;
       else if (offset < 3 * `SEC_THP_TAPS) pair = 2'd2;

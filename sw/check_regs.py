@@ -207,10 +207,11 @@ def check_windows(check, windows):
         source = f"interface.rst window {filter_name}"
         start, end = (int(text.strip(" `"), 16) for text in offsets.split("to"))
         check.equal(f"SEC_OFS_{key}", start, source)
-        stride = check.objects.get(f"SEC_{key}_STRIDE", 0)
+        # The training feedback set has the precoder's layout
+        stride = check.objects.get(f"SEC_{'THP' if key == 'TRAINING' else key}_STRIDE", 0)
         lags = range(check.objects.get("SEC_FEXT_FIRST_LAG", 0),
                      check.objects.get("SEC_FEXT_FIRST_LAG", 0) + stride)
-        taps = range(1, stride + 1) if key in ("DFE", "THP") else range(stride)
+        taps = range(1, stride + 1) if key in ("DFE", "THP", "TRAINING") else range(stride)
         if key == "FEXT":
             grid = [(p, s, l) for p in range(4) for s in range(3) for l in lags]
             names = "p", "s", "l"

@@ -18,6 +18,7 @@
 #define SEC_OFS_FFE      0xC00u
 #define SEC_OFS_DFE      0xC80u
 #define SEC_OFS_THP      0xD00u
+#define SEC_OFS_TRAINING 0xD80u
 
 /*
  * Strides are the full-size tap counts and stay the same in a reduced
@@ -40,6 +41,8 @@
 #define SEC_FFE_WORD(p, k)     (SEC_OFS_FFE + SEC_FFE_STRIDE * (p) + (k))
 #define SEC_DFE_WORD(p, k)     (SEC_OFS_DFE + SEC_DFE_STRIDE * (p) + (k) - 1u)
 #define SEC_THP_WORD(p, k)     (SEC_OFS_THP + SEC_THP_STRIDE * (p) + (k) - 1u)
+/* Training feedback set, live window only (THP build) */
+#define SEC_TRAINING_WORD(p, k) (SEC_OFS_TRAINING + SEC_THP_STRIDE * (p) + (k) - 1u)
 
 /* A coefficient sits in bits [17:0] and reads back sign-extended */
 #define SEC_COEF_MASK  0x0003FFFFu
@@ -76,6 +79,8 @@
 #define SEC_REG_LOCK_CFG      0x052u
 #define SEC_REG_PHASE         0x053u
 #define SEC_REG_CAPTURE_CFG   0x058u
+#define SEC_REG_EXCHANGE_LEN  0x04Du
+#define SEC_REG_LINK          0x04Eu
 #define SEC_REG_STEP0         0x060u
 #define SEC_STEP_REGS         15
 
@@ -136,6 +141,8 @@
 #define SEC_CMD_SWAP_CLASS_MASK   0x00000030u
 #define SEC_CMD_CAPTURE_SHIFT     6
 #define SEC_CMD_CAPTURE_MASK      0x00000040u
+#define SEC_CMD_ARM_SHIFT         7
+#define SEC_CMD_ARM_MASK          0x00000080u
 
 /* Swap classes for CMD.SWAP_CLASS */
 #define SEC_SWAP_RX    1u
@@ -153,6 +160,10 @@
 #define SEC_STATUS_LOCK_MASK           0x00000008u
 #define SEC_STATUS_FROZEN_SHIFT        4
 #define SEC_STATUS_FROZEN_MASK         0x00000010u
+#define SEC_STATUS_SET_READY_SHIFT     5
+#define SEC_STATUS_SET_READY_MASK      0x00000020u
+#define SEC_STATUS_PRECODER_ARMED_SHIFT 6
+#define SEC_STATUS_PRECODER_ARMED_MASK 0x00000040u
 #define SEC_STATUS_TRAIN_STATE_SHIFT   8
 #define SEC_STATUS_TRAIN_STATE_MASK    0x00000700u
 
@@ -163,6 +174,7 @@
 #define SEC_ST_QUIET     3u
 #define SEC_ST_EQUALIZE  4u
 #define SEC_ST_TRACK     5u
+#define SEC_ST_EXCHANGE  6u
 
 /* IRQ_STATUS (write one to clear) and IRQ_ENABLE */
 #define SEC_IRQ_STATUS_SWAP_DONE_SHIFT     0
@@ -195,8 +207,10 @@
 #define SEC_IRQ_STATUS_CAPTURE_DONE_MASK   0x00010000u
 #define SEC_IRQ_STATUS_OVF_TIMING_SHIFT    17
 #define SEC_IRQ_STATUS_OVF_TIMING_MASK     0x00020000u
+#define SEC_IRQ_STATUS_SET_READY_SHIFT     18
+#define SEC_IRQ_STATUS_SET_READY_MASK      0x00040000u
 #define SEC_IRQ_ENABLE_ENABLE_SHIFT        0
-#define SEC_IRQ_ENABLE_ENABLE_MASK         0x0003FFFFu
+#define SEC_IRQ_ENABLE_ENABLE_MASK         0x0007FFFFu
 #define SEC_IRQ_ENABLE_RESET               0x00000000u
 
 /* TRIM_p, DELAY_p */
@@ -236,6 +250,12 @@
 #define SEC_GEAR_LEN_LEN_SHIFT          0
 #define SEC_GEAR_LEN_LEN_MASK           0x000FFFFFu
 #define SEC_GEAR_LEN_RESET              0x00004000u
+#define SEC_EXCHANGE_LEN_LEN_SHIFT      0
+#define SEC_EXCHANGE_LEN_LEN_MASK       0x000FFFFFu
+#define SEC_EXCHANGE_LEN_RESET          0x00002000u
+#define SEC_LINK_PARTNER_ARMED_SHIFT    0
+#define SEC_LINK_PARTNER_ARMED_MASK     0x00000001u
+#define SEC_LINK_RESET                  0x00000000u
 #define SEC_CANCEL_CHECK_SHIFT_SHIFT    0
 #define SEC_CANCEL_CHECK_SHIFT_MASK     0x0000001Fu
 #define SEC_CANCEL_CHECK_RESET          0x00000007u
