@@ -759,6 +759,100 @@
 
   // ---------------------------------------------------------------------
 
+  // ---------------------------------------------------------------------
+  // Armed precoder swap of the THP build
+  // ---------------------------------------------------------------------
+
+  localparam logic [31:0] CMD_ARM = 32'h80;
+  localparam int REG_LINK = 'h04E;
+
+  task automatic case_arm();
+    int first_step;
+    int mark_step;
+    int fall_step;
+    stream_on = 1'b1;
+    wait_cycles(10);
+
+    // Refused outside EXCHANGE, and in the DFE build everywhere
+    train_state = `SEC_ST_EQUALIZE;
+    wait_cycles(2);
+    expect_write(REG_CMD, CMD_ARM, 4'hF, "ARM in EQUALIZE");
+    train_state = `SEC_ST_EXCHANGE;
+    wait_cycles(2);
+    for (int word = 0; word < 8; word++)
+      expect_write(SHADOW + 'hD00 + 3 * word, $urandom(), 4'hF, "precoder set before ARM");
+    expect_write(REG_CMD, CMD_ARM | CMD_START, 4'hF, "ARM with START");
+    expect_write(REG_CMD, CMD_ARM, 4'hF, "ARM in EXCHANGE");
+    expect_write(REG_CMD, CMD_ARM, 4'hF, "ARM while armed");
+    expect_read(REG_STATUS, "STATUS while armed");
+    if (THP == 0) begin
+      train_state = `SEC_ST_IDLE;
+      return;
+    end
+
+    // Armed: no swap, no precoder window writes, other windows still open
+    expect_write(REG_CMD, CMD_SWAP | 32'h20, 4'hF, "precoder SWAP while armed");
+    expect_write(REG_CMD, CMD_SWAP | 32'h10, 4'hF, "receive SWAP while armed");
+    expect_write(SHADOW + 'hD00 + 5, $urandom(), 4'hF, "precoder write while armed");
+    expect_write(SHADOW + 'hC00 + 3, $urandom(), 4'hF, "FFE write while armed");
+    expect_write(REG_LINK, 32'h1, 4'hF, "LINK");
+    expect_read(REG_LINK, "LINK");
+
+    // TRACK entry starts the swap, which marks the first beat after it.
+    // Step k of the loop samples cycle X + 1 + k, X the cycle of the pulse.
+    @(posedge clk);
+    #0.1;
+    while (!sym_valid) begin
+      @(posedge clk);
+      #0.1;
+    end
+    exchange_pass = 1'b1;
+    @(posedge clk);
+    #0.1;
+    exchange_pass = 1'b0;
+    train_state = `SEC_ST_TRACK;
+    if (!swap_pending || precoder_armed || swap_class != 2'd2)
+      fail($sformatf("after TRACK entry: pending %b armed %b class %0d", swap_pending, precoder_armed,
+                     swap_class));
+    first_step = -1;
+    mark_step = -1;
+    fall_step = -1;
+    for (int step = 0; step < 16 && fall_step < 0; step++) begin
+      if (sym_valid && first_step < 0) first_step = step;
+      if (swap_mark) mark_step = step;
+      if (!swap_pending) fall_step = step;
+      @(posedge clk);
+      #0.1;
+    end
+    if (first_step < 0 || mark_step != first_step + 1 || fall_step != first_step + 3)
+      fail($sformatf("after TRACK entry: first beat at step %0d, mark %0d, pending fell at %0d",
+                     first_step, mark_step, fall_step));
+    ref_armed = 1'b0;
+    ref_swap(2'd2);
+    ref_irq_status[`SEC_IRQ_SWAP_DONE] = 1'b1;
+    wait_cycles(4);
+    for (int word = 0; word < 8; word++) begin
+      expect_read(LIVE + 'hD00 + 3 * word, "precoder set after the swap");
+      expect_read(SHADOW + 'hD00 + 3 * word, "old precoder set in the shadow");
+    end
+    expect_read(REG_STATUS, "STATUS after the swap");
+
+    // INIT cancels an armed swap and clears LINK
+    train_state = `SEC_ST_EXCHANGE;
+    wait_cycles(2);
+    expect_write(REG_CMD, CMD_ARM, 4'hF, "ARM again");
+    expect_read(REG_STATUS, "armed again");
+    train_state = `SEC_ST_INIT;
+    wait_cycles(2);
+    train_state = `SEC_ST_EXCHANGE;
+    wait_cycles(2);
+    expect_read(REG_STATUS, "after INIT");
+    expect_read(REG_LINK, "LINK after INIT");
+    expect_write(SHADOW + 'hD00 + 5, $urandom(), 4'hF, "precoder write after INIT");
+    train_state = `SEC_ST_IDLE;
+    wait_cycles(4);
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "csr_random": case_random();
@@ -775,6 +869,7 @@
       "csr_mixed": case_mixed();
       "csr_status": case_status();
       "csr_back_to_back": case_back_to_back();
+      "csr_arm": case_arm();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

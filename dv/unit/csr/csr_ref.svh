@@ -18,6 +18,7 @@
   logic [`SEC_IRQ_W-1:0] ref_irq_status = '0;
   logic [15:0] ref_clip_count[0:PAIRS-1];
   bit ref_swap_pending = 1'b0;
+  bit ref_armed = 1'b0;
 
   function automatic kind_t ref_kind(int index);
     if (index inside {'h000, 'h001, 'h002, 'h003, 'h006, 'h053}) return KIND_RO;
@@ -25,7 +26,8 @@
     if (index == 'h005) return KIND_CMD;
     if (index == 'h008) return KIND_W1C;
     if (index inside {['h020 : 'h023]}) return KIND_WC;
-    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04A], ['h050 : 'h052], 'h058})
+    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04A], 'h04D, 'h04E, ['h050 : 'h052],
+                      'h058})
       return KIND_RW;
     if (index inside {['h060 : 'h06E]}) return KIND_RW;
     return KIND_NONE;
@@ -35,7 +37,9 @@
   function automatic logic [31:0] ref_mask(int index);
     case (index)
       'h004: return 32'h7F;
-      'h009: return 32'h3FFFF;
+      'h009: return 32'h7FFFF;
+      'h04D: return 32'hFFFFF;
+      'h04E: return 32'h1;
       'h018: return {16'hFFFF, 7'd0, 9'h1FF};
       'h040, 'h041, 'h042, 'h046: return 32'hFFFFF;
       'h043: return 32'h1F;
@@ -94,6 +98,7 @@
       'h048: return 32'h8000_0000;
       'h049: return `SEC_FFE_INIT_RESET;
       'h04A: return `SEC_FILT_CFG_RESET;
+      'h04D: return 32'h2000;
       'h050: return {16'h0010, 8'h08, 8'h0F};
       'h052: return 32'h0100;
       'h058: return {16'h0140, 16'h0000};
@@ -113,7 +118,8 @@
       'h002: return {8'(fb_taps), 8'(FFE_TAPS), 16'(NEXT_TAPS)};
       'h003: return {16'd0, 8'(FFE_PRE), 8'(FEXT_TAPS)};
       'h006:
-      return {21'd0, train_state, 3'd0, adapt_frozen, timing_lock, capture_busy, init_busy, ref_swap_pending};
+      return {21'd0, train_state, 1'b0, ref_armed, set_ready, adapt_frozen, timing_lock, capture_busy,
+              init_busy, ref_swap_pending};
       'h053: return {25'd0, phase_now};
       default: begin
         if (index inside {['h024 : 'h027]}) return {16'd0, snr[16*(index-'h024)+:16]};
@@ -128,10 +134,12 @@
     ref_irq_status = '0;
     for (int pair = 0; pair < PAIRS; pair++) ref_clip_count[pair] = 16'd0;
     ref_swap_pending = 1'b0;
+    ref_armed = 1'b0;
   endfunction
 
-  // Which filter owns a window offset, by index arithmetic on the address map
-  function automatic bit ref_window_mapped(int offset);
+  // Which filter owns a window offset, by index arithmetic on the address map.
+  // The training feedback set of the THP build has a live bank only.
+  function automatic bit ref_window_mapped(int offset, bit live = 1'b0);
     if (offset < 'h500) return (offset % 320) < ECHO_TAPS;
     if (offset < 'hB00) return ((offset - 'h500) % 128) < NEXT_TAPS;
     if (offset < 'hBC0) return ((offset - 'hB00) % 16) < FEXT_TAPS;
@@ -140,6 +148,8 @@
     if (offset < 'hCE0) return THP == 0 && ((offset - 'hC80) % 24) < DFE_TAPS;
     if (offset < 'hD00) return 1'b0;
     if (offset < 'hD60) return THP != 0;
+    if (offset < 'hD80) return 1'b0;
+    if (offset < 'hDE0) return THP != 0 && live;
     return 1'b0;
   endfunction
 
@@ -166,7 +176,7 @@
         KIND_WC: data = {16'd0, ref_clip_count[address-'h020]};
         default: resp = SLVERR;
       endcase
-    end else if (address >= 'h1000 && address < 'h3000 && ref_window_mapped(offset)) begin
+    end else if (address >= 'h1000 && address < 'h3000 && ref_window_mapped(offset, address < 'h2000)) begin
       data = sext18(address < 'h2000 ? ref_live[offset] : ref_shadow[offset]);
     end else resp = SLVERR;
   endfunction
@@ -191,15 +201,20 @@
           return OKAY;
         end
         KIND_CMD: begin
-          logic [6:0] fields = data[6:0] & {7{be[0]}};
-          if (int'(fields[0]) + int'(fields[1]) + int'(fields[2]) + int'(fields[6]) > 1) return SLVERR;
-          if (fields[2] && fields[5:4] == 2'd0) return SLVERR;
+          logic [7:0] fields = data[7:0] & {8{be[0]}};
+          if (int'(fields[0]) + int'(fields[1]) + int'(fields[2]) + int'(fields[6]) + int'(fields[7]) > 1)
+            return SLVERR;
+          if (fields[2] && (fields[5:4] == 2'd0 || ref_armed)) return SLVERR;
+          if (fields[7] && (THP == 0 || train_state != `SEC_ST_EXCHANGE || ref_swap_pending))
+            return SLVERR;
+          if (fields[7]) ref_armed = 1'b1;
           return OKAY;
         end
         default: return SLVERR;
       endcase
     end
-    if (address >= 'h2000 && address < 'h3000 && ref_window_mapped(offset) && !ref_swap_pending) begin
+    if (address >= 'h2000 && address < 'h3000 && ref_window_mapped(offset) && !ref_swap_pending &&
+        !(ref_armed && offset >= 'hD00 && offset < 'hD60)) begin
       ref_shadow[offset] = (ref_shadow[offset] & ~coef_lanes) | (data[17:0] & coef_lanes);
       return OKAY;
     end

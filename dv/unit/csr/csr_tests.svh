@@ -242,7 +242,8 @@
     logic [17:0] word;
     for (int offset = 0; offset < WINDOW; offset++) begin
       bit precoder = (offset >= 'hD00 && offset < 'hD60);
-      if ((precoder && swap_class_now[1]) || (!precoder && swap_class_now[0])) begin
+      bit training = (offset >= 'hD80 && offset < 'hDE0);
+      if ((precoder && swap_class_now[1]) || (!precoder && !training && swap_class_now[0])) begin
         word = ref_live[offset];
         ref_live[offset] = ref_shadow[offset];
         ref_shadow[offset] = word;

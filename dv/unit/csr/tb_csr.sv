@@ -58,6 +58,11 @@ module tb_csr #(
   logic timing_lock = 1'b0;
   logic adapt_frozen = 1'b0;
   logic [2:0] train_state = 3'd0;
+  logic exchange_pass = 1'b0;
+  logic set_ready = 1'b0;
+  logic [19:0] cfg_exchange_len;
+  logic partner_armed;
+  logic precoder_armed;
   logic [6:0] phase_now = 7'd0;
   logic [PAIRS*16-1:0] snr = '0;
   logic [PAIRS*24-1:0] mse = '0;
@@ -267,7 +272,13 @@ module tb_csr #(
       .train_done             (event_bits[`SEC_IRQ_TRAIN_DONE]),
       .lock_lost              (event_bits[`SEC_IRQ_LOCK_LOST]),
       .capture_done           (event_bits[`SEC_IRQ_CAPTURE_DONE]),
-      .ovf_timing             (event_bits[`SEC_IRQ_OVF_TIMING])
+      .ovf_timing             (event_bits[`SEC_IRQ_OVF_TIMING]),
+      .exchange_pass          (exchange_pass),
+      .set_ready              (set_ready),
+      .set_ready_event        (event_bits[`SEC_IRQ_SET_READY]),
+      .cfg_exchange_len       (cfg_exchange_len),
+      .partner_armed          (partner_armed),
+      .precoder_armed         (precoder_armed)
   );
 
   // Coefficient storage model: both banks, shadow written through lane
@@ -293,7 +304,7 @@ module tb_csr #(
     end
     if (!reset && coef_rd_valid) begin
       coef_reads++;
-      if (!ref_window_mapped(int'(coef_rd_addr)))
+      if (!ref_window_mapped(int'(coef_rd_addr), !coef_rd_bank))
         fail($sformatf("coefficient read of unmapped offset %h", coef_rd_addr));
     end
     if (!reset && swap_mark) swap_banks(swap_class);
@@ -305,7 +316,8 @@ module tb_csr #(
     logic [17:0] word;
     for (int offset = 0; offset < WINDOW; offset++) begin
       bit precoder = (offset >= 'hD00 && offset < 'hD60);
-      if ((precoder && swap_class_now[1]) || (!precoder && swap_class_now[0])) begin
+      bit training = (offset >= 'hD80 && offset < 'hDE0);
+      if ((precoder && swap_class_now[1]) || (!precoder && !training && swap_class_now[0])) begin
         word = live_bank[offset];
         live_bank[offset] = shadow_bank[offset];
         shadow_bank[offset] = word;
@@ -314,6 +326,12 @@ module tb_csr #(
   endfunction
 
   `include "csr_ref.svh"
+
+  // INIT and IDLE cancel an armed precoder swap, and INIT clears LINK
+  always @(posedge clk) begin
+    if (train_state == `SEC_ST_INIT || train_state == `SEC_ST_IDLE) ref_armed = 1'b0;
+    if (train_state == `SEC_ST_INIT) ref_rw['h04E] = 32'h0;
+  end
   `include "csr_tests.svh"
 
 endmodule

@@ -16,7 +16,7 @@ CSR_THP   := -GTHP=1 -GECHO_TAPS=64 -GNEXT_TAPS=32 -GFEXT_TAPS=8 -GFFE_TAPS=16 -
 
 CSR_TESTS := csr_lint csr_random csr_errors csr_lanes csr_irq csr_clip csr_swap csr_swap_race \
              csr_reset_req csr_reset csr_map csr_order csr_mixed csr_status csr_back_to_back \
-             csr_thp_map csr_thp_random csr_thp_swap
+             csr_arm csr_thp_map csr_thp_random csr_thp_swap csr_thp_arm
 TESTS += $(CSR_TESTS)
 
 $(CSR_DIR)/dfe/Vtb_csr: $(CSR_DEPS)
@@ -52,6 +52,8 @@ CSR_SEED_csr_map       := 110
 CSR_SEED_csr_order     := 114
 CSR_SEED_csr_mixed     := 115
 CSR_SEED_csr_status    := 116
+CSR_SEED_csr_arm       := 121
+CSR_SEED_csr_thp_arm   := 122
 CSR_SEED_csr_back_to_back := 117
 CSR_SEED_csr_thp_map   := 111
 CSR_SEED_csr_thp_random := 112
