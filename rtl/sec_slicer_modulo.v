@@ -61,7 +61,6 @@ module sec_slicer_modulo (
   localparam signed [RAW_W-1:0] COUNT_MAX = `SEC_FOLD_COUNT_MAX;
   localparam signed [RAW_W-1:0] COUNT_MIN = -`SEC_FOLD_COUNT_MAX;
   localparam [Z_W-1:0] ONE = 1;
-  localparam [Z_W-1:0] TWO = 2;
   localparam NINE_W = `SEC_TFB_NINE_W;
   localparam [LEVEL_W-1:0] PAM2_HIGH = 5'd9;
   localparam [LEVEL_W-1:0] PAM2_LOW = -5'sd9;
@@ -143,24 +142,33 @@ module sec_slicer_modulo (
     end
   endgenerate
 
-  // Training feedback terms, b*9*c with b the sign of the own decision
-  function automatic [Z_W-1:0] feedback_term;
+  // Training feedback terms to subtract, -b*9*c with b the sign of the own
+  // decision. The negation is an inverted operand and a carry into the
+  // adder tree, so no increment sits ahead of it.
+  function automatic [Z_W:0] feedback_less;
     input [NINE_W-1:0] nine;
     input negative;
     reg [Z_W-1:0] wide;
     begin
       wide = {{(Z_W - NINE_W) {nine[NINE_W-1]}}, nine};
-      feedback_term = negative ? ~wide + ONE : wide;
+      feedback_less = negative ? {wide, 1'b0} : {~wide, 1'b1};
     end
   endfunction
 
   wire [Z_W-1:0] fb_tap1 = {{(Z_W - NINE_W) {fb_nine[NINE_W-1]}}, fb_nine[0+:NINE_W]};
-  wire [Z_W-1:0] fb_tap2 = feedback_term(fb_nine[1*NINE_W+:NINE_W], own_lag2_negative);
-  wire [Z_W-1:0] fb_tap3 = feedback_term(fb_nine[2*NINE_W+:NINE_W], own_lag3_negative);
-  wire [Z_W-1:0] fb_tap4 = feedback_term(fb_nine[3*NINE_W+:NINE_W], own_lag4_negative);
+  wire [Z_W-1:0] less_tap2;
+  wire [Z_W-1:0] less_tap3;
+  wire [Z_W-1:0] less_tap4;
+  wire less_carry2;
+  wire less_carry3;
+  wire less_carry4;
   wire [Z_W-1:0] fb_tail_wide = {{(Z_W - `SEC_SLICE_W) {fb_tail[`SEC_SLICE_W-1]}}, fb_tail};
 
-  reg  [Z_W-1:0] feedback1_reg;
+  assign {less_tap2, less_carry2} = feedback_less(fb_nine[1*NINE_W+:NINE_W], own_lag2_negative);
+  assign {less_tap3, less_carry3} = feedback_less(fb_nine[2*NINE_W+:NINE_W], own_lag3_negative);
+  assign {less_tap4, less_carry4} = feedback_less(fb_nine[3*NINE_W+:NINE_W], own_lag4_negative);
+
+  reg  [Z_W-1:0] less1_reg;
   reg  [Z_W-1:0] trained2_reg;
   reg  [Z_W-1:0] trained2_next;
 
@@ -189,7 +197,7 @@ module sec_slicer_modulo (
         + term_carry[0] + term_carry[3] + term_carry[6]
         + count_carry[0] + count_carry[3] + count_carry[6];
     z2_next = z1_reg + lag2_sum;
-    trained2_next = z1_reg + lag2_sum + ~feedback1_reg + ~fb_tap2 + TWO;
+    trained2_next = z1_reg + lag2_sum + less1_reg + less_tap2 + {{(Z_W - 1) {1'b0}}, less_carry2};
   end
 
   // S3 on PAM2: tap 1 by a choice of two candidates, no fold
@@ -273,15 +281,16 @@ module sec_slicer_modulo (
   end
 
   always @(posedge clk) begin
-    z1_reg        <= z1_next;
-    feedback1_reg <= fb_tail_wide + fb_tap3 + fb_tap4;
-    z2_reg        <= z2_next;
-    trained2_reg  <= trained2_next;
-    folded_reg    <= folded_next;
-    index_reg     <= index_next;
+    z1_reg <= z1_next;
+    less1_reg     <= ~fb_tail_wide + less_tap3 + less_tap4 + ONE + {{(Z_W - 1) {1'b0}}, less_carry3}
+        + {{(Z_W - 1) {1'b0}}, less_carry4};
+    z2_reg <= z2_next;
+    trained2_reg <= trained2_next;
+    folded_reg <= folded_next;
+    index_reg <= index_next;
     index_out_reg <= index_reg;
-    soft_reg      <= soft_next;
-    error_reg     <= error_next;
+    soft_reg <= soft_next;
+    error_reg <= error_next;
   end
 
 endmodule

@@ -32,7 +32,7 @@ module sec_train_fb #(
 
     output reg  [`SEC_DFE_TABLE_TAPS*`SEC_TFB_NINE_W-1:0] nine_reg,
     output wire [                             TAIL_W-1:0] tail,
-    output reg                                            saturated
+    output wire                                           saturated
 );
 
   localparam COEF_W = `SEC_COEF_W;
@@ -131,9 +131,12 @@ module sec_train_fb #(
   reg [SUM_W-1:0] addend;
   reg signed [SUM_W-1:0] sum;
 
+  reg [TAPS-1:0] clipped;
+  reg [TAPS-1:0] clipped_reg;
+
   always @* begin
     live_next = live_reg;
-    saturated = 1'b0;
+    clipped   = {TAPS{1'b0}};
     for (k = 0; k < TAPS; k = k + 1) begin
       step   = (cfg_rate ? signs[k+2] : signs[k+3]) ? step_negative : step_positive;
       addend = step;
@@ -145,10 +148,10 @@ module sec_train_fb #(
       end else if (update) begin
         if (sum > SUM_MAX) begin
           live_next[k*LIVE_W+:LIVE_W] = SUM_MAX[LIVE_W-1:0];
-          saturated = 1'b1;
+          clipped[k] = 1'b1;
         end else if (sum < SUM_MIN) begin
           live_next[k*LIVE_W+:LIVE_W] = SUM_MIN[LIVE_W-1:0];
-          saturated = 1'b1;
+          clipped[k] = 1'b1;
         end else begin
           live_next[k*LIVE_W+:LIVE_W] = sum[LIVE_W-1:0];
         end
@@ -192,13 +195,18 @@ module sec_train_fb #(
 
   assign tail = cfg_rate ? hold2_reg : chain_reg[TAIL_W-1:0];
 
+  // Saturation is flagged from a register per tap, off the update path
+  assign saturated = |clipped_reg;
+
   // Control state: the sign history feeds back, the dither word is seeded
   always @(posedge clk) begin
     if (reset) begin
+      clipped_reg  <= {TAPS{1'b0}};
       sign_reg     <= {(HISTORY - 1) {1'b0}};
       dither_reg   <= DITHER_RESET;
       equalize_reg <= 1'b0;
     end else begin
+      clipped_reg  <= clipped;
       sign_reg     <= sign_next;
       dither_reg   <= dither_next;
       equalize_reg <= in_equalize;

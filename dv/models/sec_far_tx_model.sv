@@ -75,6 +75,7 @@ module sec_far_tx_model #(
     case (ours)
       `SEC_ST_CANCEL:   return FAR_SILENT;
       `SEC_ST_EQUALIZE: return FAR_PAM2;
+      `SEC_ST_EXCHANGE: return FAR_PAM2;
       default:          return FAR_PAM16;
     endcase
   endfunction

@@ -259,7 +259,25 @@ task automatic test_thp_swap_precoder(string name);
   ctrl_write(ctrl_training(400, 1'b1, 1'b1));
   stream_start();
   training_start();
+
+  // The testbench is the software of both ends. The partner's precoder
+  // takes the training feedback set we computed, and ours a zero set.
+  wait_state(`SEC_ST_EXCHANGE, STARTUP_BEATS);
+  for (int p = 0; p < PAIRS; p++)
+  for (int k = 0; k < `SEC_THP_TAPS; k++) begin
+    logic [31:0] word;
+    mm_read(`SEC_LIVE_BASE + `SEC_OFS_TRAINING + `SEC_THP_TAPS * p + k, word);
+    u_far.precoder_taps[p][k] = int'($signed(word));
+  end
+  for (int word = 0; word < PAIRS * `SEC_THP_TAPS; word++)
+    mm_write(`SEC_SHADOW_BASE + `SEC_OFS_THP + word, 32'h0);
+  command_write(`SEC_CMD_ARM);
+  mm_write(`SEC_REG_LINK, 32'h1);
   wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
+  swap_wait_done();
+
+  // The sets of the swap below go with the partner set of the cable
+  u_far.load_precoder($sformatf("%s/partner_thp_mid_400.txt", cases_dir));
   swap_request(`SEC_SWAP_BOTH);
   swap_wait_done();
 

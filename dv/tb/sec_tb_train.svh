@@ -104,6 +104,7 @@ function automatic string state_name(logic [`SEC_STATE_W-1:0] state);
     `SEC_ST_QUIET:    return "QUIET";
     `SEC_ST_EQUALIZE: return "EQUALIZE";
     `SEC_ST_TRACK:    return "TRACK";
+    `SEC_ST_EXCHANGE: return "EXCHANGE";
     default:          return $sformatf("state %0d", state);
   endcase
 endfunction

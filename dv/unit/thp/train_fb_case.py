@@ -145,7 +145,7 @@ class Case:
                                                         rho[p])
                     self.counts["updates"] += 1
                     if saturated:
-                        ovf_cycles.add(c + 1)
+                        ovf_cycles.add(c + 2)
                         self.counts["saturations"] += 1
                 for q in range(PAIRS):
                     history[q][c + 1] = list(live[q])
