@@ -261,7 +261,8 @@ task automatic test_thp_swap_precoder(string name);
   training_start();
 
   // The testbench is the software of both ends. The partner's precoder
-  // takes the training feedback set we computed, and ours a zero set.
+  // takes the training feedback set we computed, and ours the cable's set
+  // that the shadow bank already holds.
   wait_state(`SEC_ST_EXCHANGE, STARTUP_BEATS);
   for (int p = 0; p < PAIRS; p++)
   for (int k = 0; k < `SEC_THP_TAPS; k++) begin
@@ -269,15 +270,15 @@ task automatic test_thp_swap_precoder(string name);
     mm_read(`SEC_LIVE_BASE + `SEC_OFS_TRAINING + `SEC_THP_TAPS * p + k, word);
     u_far.precoder_taps[p][k] = int'($signed(word));
   end
-  for (int word = 0; word < PAIRS * `SEC_THP_TAPS; word++)
-    mm_write(`SEC_SHADOW_BASE + `SEC_OFS_THP + word, 32'h0);
   command_write(`SEC_CMD_ARM);
   mm_write(`SEC_REG_LINK, 32'h1);
   wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
   swap_wait_done();
 
-  // The sets of the swap below go with the partner set of the cable
+  // The sets of the swap below go with the partner set of the cable, and
+  // the armed swap left the cleared precoder in the shadow bank
   u_far.load_precoder($sformatf("%s/partner_thp_mid_400.txt", cases_dir));
+  precoder_set_load();
   swap_request(`SEC_SWAP_BOTH);
   swap_wait_done();
 
