@@ -24,13 +24,19 @@ string irq_results[$];
 // the reset table, except that a class the reset table stops at gear 0 of
 // EQUALIZE takes its gear 1 shift there too. The stopped gear only pays off
 // with the reset phase lengths.
+int short_step_gain = 0;
+
 function automatic logic [31:0] short_step(int index);
   logic [31:0] word = step_reset[index];
   if (index % 3 == ROW_EQUALIZE && word[4:0] == `SEC_STEP_STOP) word[4:0] = word[12:8];
+  for (int gear = 0; gear < 4; gear++)
+    if (word[8*gear+:5] != `SEC_STEP_STOP)
+      word[8*gear+:5] = 5'(int'(word[8*gear+:5]) > short_step_gain ? int'(word[8*gear+:5]) - short_step_gain : 0);
   return word;
 endfunction
 
 task automatic short_steps_write();
+  void'($value$plusargs("short_step_gain=%d", short_step_gain));
   for (int c = 0; c < `SEC_STEP_REGS; c++) mm_write(`SEC_REG_STEP0 + c, short_step(c));
 endtask
 

@@ -299,12 +299,15 @@ endtask
 // first precursor adapts until its loop takes the first decision and is
 // held there. No set is swapped in, so nothing tells the slave where the
 // phase was, and the loop must lock wherever the equalizers settled.
+// EQUALIZE keeps its reset length, because the eye of the mid cable does not
+// open within a short one and the loop then starts only in TRACK.
 task automatic test_track_step_unaided(string name, int codes);
   int lock_beats;
   test_begin({name, ".trace"});
-  max_cycles = 4 * STARTUP_BEATS;
+  max_cycles = 4 * STARTUP_BEATS + 2 * `SEC_EQUALIZE_LEN_RESET;
   training_line("mid", 400);
   training_short(PHASE_BEATS);
+  mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
   step_write(CLASS_FFE, ROW_TRACK, 24);
   ctrl_write(ctrl_training(400, 1'b0, 1'b1));
   stream_start();
@@ -313,7 +316,7 @@ task automatic test_track_step_unaided(string name, int codes);
   wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
   u_interp.phase_step(codes);
   phase_watch_start();
-  wait_state(`SEC_ST_TRACK, PHASE_BEATS + 16);
+  wait_state(`SEC_ST_TRACK, `SEC_EQUALIZE_LEN_RESET + 16);
   phase_report("EQUALIZE after the step");
   phase_watch_start();
   lock_hold(2 * STEP_SPAN, STEP_SPAN + TRACK_SETTLE, "TRACK", lock_beats);
@@ -331,6 +334,8 @@ endtask
 // drifts early and stays inside the cable model's history.
 localparam int FAST_BEATS = 40000;
 
+// The loop may hold a lock from before the offset, taken with no detector
+// pair selected, so LOCK_LOST is cleared once STATUS.LOCK has fallen.
 task automatic test_track_fast(string name, int ppm, int rate);
   longint unsigned start;
   bit locked, lost;
@@ -338,16 +343,28 @@ task automatic test_track_fast(string name, int ppm, int rate);
   test_begin({name, ".trace"});
   max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + FAST_BEATS);
   track_from_set(-ppm, rate);
+  phase_watch_start();
   mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
   mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
   start = u_sample_source.beats;
+  do begin
+    wait_beats(LOCK_POLL);
+    lock_read(locked, lost);
+  end while (locked && u_sample_source.beats < start + FAST_BEATS);
+  lock_lost_clear();
   while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + FAST_BEATS) begin
     wait_beats(LOCK_POLL);
     lock_read(locked, lost);
-    if (locked) begin
-      fail($sformatf("STATUS.LOCK read 1 at %0d ppm, %0d beats in", ppm, u_sample_source.beats - start));
+    if (locked || lost) begin
+      fail($sformatf("%s at %0d ppm, %0d beats in", locked ? "STATUS.LOCK read 1" : "LOCK_LOST set", ppm,
+                     u_sample_source.beats - start));
       break;
     end
+  end
+  phase_report($sformatf("%0d ppm", ppm));
+  for (int p = 0; p < PAIRS; p++) begin
+    mm_read(`SEC_REG_MSE0 + p, status);
+    $display("%0d ppm: MSE_%0d %0.4f", ppm, p, real'(status) / 65536.0);
   end
   $display("%0d ppm: TRACK left %0d beats after the offset began, train_state %s", ppm,
            u_sample_source.beats - start, state_name(train_state));
