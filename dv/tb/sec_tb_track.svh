@@ -158,13 +158,26 @@ task automatic track_from_set(int ppm, int rate = 400);
   phase_watch_start();
 endtask
 
-task automatic test_track_ppm(string name, int ppm, int track_beats, int rate = 400);
+// With fresh set the loop restarts once the offset is on, so the lock read
+// is a new acquisition: with no detector pair selected before the swap the
+// loop already claims lock, because every eye counts as open and z is 0.
+// One cycle in master mode clears I, T, S, C and lock, and loads P with
+// MASTER_CODE 0, where the pairs-off loop held it.
+task automatic test_track_ppm(string name, int ppm, int track_beats, int rate = 400, bit fresh = 1'b0);
   int lock_beats;
   test_begin({name, ".trace"});
   max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + track_beats);
   track_from_set(ppm, rate);
+  if (fresh) begin
+    logic [31:0] value = ctrl_written;
+    value[`SEC_CTRL_MASTER] = 1'b1;
+    ctrl_write(value);
+    value[`SEC_CTRL_MASTER] = 1'b0;
+    ctrl_write(value);
+  end
   phase_guard(name);
-  lock_hold(track_beats, TRACK_SETTLE, $sformatf("%0d ppm", ppm), lock_beats);
+  lock_hold(track_beats, fresh ? `SEC_TIMING_LOCK_WAIT + TRACK_SETTLE : TRACK_SETTLE, $sformatf("%0d ppm", ppm),
+            lock_beats);
   error_profile(track_beats, 2048);
   phase_report($sformatf("%0d ppm", ppm));
   if (phase_high - phase_low > 16)
@@ -389,7 +402,8 @@ task automatic run_track_test(string name, output bit found);
     name == "top_track_phase_step": test_track_phase_step(name);
     name == "top_track_step_after_cancel": test_track_step_after_cancel(name, 12);
     name == "top_track_step_unaided": test_track_step_unaided(name, 12);
-    name == "top_track_ppm_200": test_track_ppm(name, 100, 16384, 200);
+    name == "top_track_ppm_200": test_track_ppm(name, 100, 16384, 200, 1'b1);
+    name == "top_track_ppm_lock": test_track_ppm(name, 100, 16384, 400, 1'b1);
     name == "top_track_fast_2500_400": test_track_fast(name, 2500, 400);
     name == "top_track_fast_2500_200": test_track_fast(name, 2500, 200);
     name == "top_track_fast_5000_400": test_track_fast(name, 5000, 400);
