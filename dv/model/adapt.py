@@ -472,6 +472,10 @@ class SegmentEngine:
                 present = True
                 z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2], self.seq.state == EQUALIZE)
                 open_eye = eye_open(pairs, now[1], now[0], before[1], before[0])
+                # in EQUALIZE a decision sliced on PAM16, before the state changed, has a closed eye
+                if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre]:
+                    z = None
+                    open_eye = False
         lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
@@ -850,6 +854,7 @@ class SegmentEngine:
             return
         pad = self.pad
         pam2 = self.seq.state == EQUALIZE
+        self.pam2[pad + n] = pam2
         z = self.y[n] + self.partial[pad + n] - self.dfe_tail[pad + n] - self.fext_tail[pad + n]
         if self.build.thp:
             index, soft, error, unfolded, _ = slice_modulo(z, pam2)

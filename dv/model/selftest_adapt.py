@@ -846,6 +846,9 @@ def random_adapting_trace(build, rng, rate, master):
              (sec("REG_CLIP_CFG"), 200 | int(rng.integers(1, 12)) << 16),
              # the runs at 200 MBd keep the live value, those at 400 MBd hold VALUE
              (sec("REG_FFE_HOLD"), hold_word(int(rng.integers(-3000, -100)), int(rate == 200)))]
+    if rate == 200:
+        # no detector pair, so every eye is open and the loop starts, and with it the kept hold
+        items.append((sec("REG_TIMING_CFG"), 0x0010_0800))
     # gentle canceller steps in CANCEL, so that its check passes often enough
     # canceller steps coarse enough for CANCEL to pass, the rest fine enough not to diverge
     cancel = [int(rng.integers(7 + g, 9 + g)) for g in range(4)]
