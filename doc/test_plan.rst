@@ -221,15 +221,16 @@ Coverage
 
 Coverage is measured with Verilator's own instrumentation on the builds the
 tests already use. With ``COVERAGE=1`` the unit testbenches and the reduced
-DFE top testbench (``tb/small``) are built with ``--coverage-line`` and
-``--coverage-user``, and every test that runs on them writes its own file,
-``$(BUILD)/coverage/<test>.dat``. The full-size, THP and linked-port top
-builds stay plain because they are the slowest to build, and the unit
-testbenches already elaborate the THP and full-size code. ``make coverage``
-merges the files with ``verilator_coverage``, writes an annotated copy of
-the sources and a list of what was missed under ``$(BUILD)/coverage/merged``,
-and prints the table. CI runs the whole suite instrumented and then reads
-the figures::
+DFE and THP top testbenches (``tb/small`` and ``tb/thp_small``) are built
+with ``--coverage-line``, ``--coverage-user`` and ``--coverage-toggle``, and
+every test that runs on them writes its own file,
+``$(BUILD)/coverage/<test>.dat``. The full-size and linked-port top builds
+stay plain because they are the slowest to build and the reduced builds
+elaborate the same code. ``make coverage`` merges the unit tests, the DFE
+top tests and the THP top tests into one file each with
+``verilator_coverage``, writes an annotated copy of the sources and a list
+of what was missed under ``$(BUILD)/coverage/merged``, and prints the tables.
+CI runs the whole suite instrumented and then reads the figures::
 
     TEST_JOBS=6 make COVERAGE=1 test
     make coverage
@@ -245,16 +246,40 @@ coverage builds therefore link a ``$finish`` hook (``VL_USER_FINISH``) that
 takes the file name from ``SEC_COVERAGE_FILE``, which ``make`` sets for every
 ``test-<name>`` target. A test that ends without ``$finish`` writes no file.
 
+Toggle points are wanted on module ports only, because a toggle point on
+every coefficient store would slow the top builds for little gain. At every
+``make`` with ``COVERAGE=1``, ``coverage_report.py --config`` reads
+``rtl/*.v`` and writes ``$(BUILD)/coverage/ports.vlt``, a Verilator
+configuration that turns coverage off on every declaration that is not a
+port, and on the testbench and checker files. It is rewritten only when its
+text changes. A port declaration is recognized by its direction keyword at
+the start of a line and its trailing comma, as the house style writes it.
+
 Figures
 ~~~~~~~
 
-Lines and branches are counted over ``rtl/*.v`` only, separately for each
-file and in total. A line is a source line that belongs to a ``v_line``
-block, and a branch is a ``v_branch`` point. Both are merged over instances
-and builds by source position, so a line counts as hit if any instance in
-any test reached it. Code that no coverage build elaborates (for example a
-generate branch for a parameter value no testbench uses) has no points and
-does not appear in the figures.
+Each build has its own figures. The DFE build counts the points of
+``rtl/sec_dfe.f`` that the reduced DFE top elaborates, and the THP build
+those of ``rtl/sec_thp.f`` that the reduced THP top elaborates. A point is
+hit when that top's own tests or any unit test reach it, because a unit test
+runs the same source line whatever its parameters. Points are merged over
+instances by source position. Code that only a unit test elaborates (for
+example a generate branch for a parameter value neither top uses) is left
+out of both builds, and code of one build's generate branches does not
+count in the other. A module that a later change adds to a file list is
+picked up from the list, and a listed file the top never elaborates fails
+the run.
+
+Lines and branches are counted over ``rtl/*.v``, separately for each file
+and in total. A line is a source line that belongs to a ``v_line`` block,
+and a branch is a ``v_branch`` point. Verilator counts procedural code only,
+so continuous assignments are seen through the toggle figure.
+
+The toggle figure counts ports, each merged over all instances of its
+module. A port is toggled when every bit has risen and fallen, partly
+toggled when some bit has, and never toggled when no bit has. The figure has
+no limit. Every port never toggled is listed with the reason from
+``dv/coverage/exclusions.txt``, or with "no reason given".
 
 ``make coverage`` fails when any of these holds:
 
@@ -263,14 +288,21 @@ does not appear in the figures.
 
    * - Check
      - Limit
-   * - lines hit, after exclusions
+   * - lines hit in either build, after exclusions
      - below 90 %
-   * - branches hit, after exclusions
+   * - branches hit in either build, after exclusions
      - below 90 %
-   * - a cover point of the test plan
+   * - a cover point of the test plan, over every test
      - never hit
+   * - a file of a build's list
+     - has no points in that build's top
+   * - a port of an elaborated module
+     - has no toggle points
+   * - a unit test group, the DFE top tests or the THP top tests
+     - wrote no coverage file
    * - an exclusion
-     - names a file without points
+     - names a file without points, or a toggle reason names a port that
+       toggles
 
 Exclusions are listed in ``dv/coverage/exclusions.txt`` with file, line
 range, kind and reason. Only code that no legal stimulus reaches belongs
