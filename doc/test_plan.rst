@@ -267,7 +267,9 @@ instances by source position. Code that only a unit test elaborates (for
 example a generate branch for a parameter value neither top uses) is left
 out of both builds, and code of one build's generate branches does not
 count in the other. A module that a later change adds to a file list is
-picked up from the list, and a listed file the top never elaborates fails
+picked up from the list. The report names the listed files a top does not
+elaborate (the THP build has no DFE, so sec_slicer_bank and sec_slicer_lane
+are missing from it), and a listed file that neither top elaborates fails
 the run.
 
 Lines and branches are counted over ``rtl/*.v``, separately for each file
@@ -294,8 +296,8 @@ no limit. Every port never toggled is listed with the reason from
      - below 90 %
    * - a cover point of the test plan, over every test
      - never hit
-   * - a file of a build's list
-     - has no points in that build's top
+   * - a file of either list
+     - elaborated by neither top
    * - a port of an elaborated module
      - has no toggle points
    * - a unit test group, the DFE top tests or the THP top tests

@@ -273,6 +273,7 @@ def main():
     uncovered = []
     covers = defaultdict(int)
     seen = set()
+    unused = set()
     expected = []
     for source in args.cover_source:
         expected += COVER_LABEL.findall(Path(source).read_text())
@@ -288,8 +289,7 @@ def main():
         listed = set(list_files(file_list))
         present = set(points.files())
         seen |= present
-        for file in sorted(listed - present):
-            failed.append(f"{name}: {file} is listed but has no points, so its top never elaborated it")
+        unused |= listed - present
         for file in sorted(present - listed):
             failed.append(f"{name}: {file} has points but is not in {file_list}")
         line_total, branch_total = line_report(name, points, exclusions, uncovered)
@@ -303,6 +303,8 @@ def main():
             failed.append(f"{name}: no port toggle points in the data")
         hit = sum(1 for label in expected if points.covers.get(label, 0))
         print(f"\n{name}: cover points hit by its top tests {hit} of {len(expected)}")
+        if listed - present:
+            print(f"{name}: not elaborated by its top: {' '.join(sorted(listed - present))}")
 
     # Cover points of the test plan, over every build and unit test
     unit = Points()
@@ -322,6 +324,8 @@ def main():
         failed.append(f"{len(missed)} cover points never hit")
     if not expected:
         failed.append("no cover points found")
+    for file in sorted(unused - seen):
+        failed.append(f"{file} is listed but no top elaborates it")
     for file in sorted(set(exclusions) - seen):
         failed.append(f"exclusion names {file}, which has no points")
     for file, line in sorted(reasons):
