@@ -30,3 +30,20 @@ $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 .PHONY: thp-cases
 thp-cases:
 	$(PYTHON) -m dv.model.thp_cases dv/tests/cases
+
+# DFE-build tests run again on the THP build, for the management, interrupt
+# and diagnostics paths the precoder tests leave idle. Each runs in its own
+# folder because its trace has the same name as the DFE build's.
+TOP_TESTS_THP_SHARED := reset_req diag_capture_400 irq_events irq_timing
+TESTS += $(addprefix top_thp_,$(TOP_TESTS_THP_SHARED))
+THP_SHARED_OUT := $(TB_OUT)/thp_shared
+
+.PHONY: $(addprefix test-top_thp_,$(TOP_TESTS_THP_SHARED))
+$(addprefix test-top_thp_,$(TOP_TESTS_THP_SHARED)): test-top_thp_%: | $(TB_OUT)
+	@flock $(TB_OUT)/thp_small.lock $(MAKE) --no-print-directory $(TB_OUT)/thp_small/Vsec_tb
+	@mkdir -p $(THP_SHARED_OUT)
+	@rm -f $(THP_SHARED_OUT)/top_$*.trace
+	cd $(THP_SHARED_OUT) && $(abspath $(TB_OUT))/thp_small/Vsec_tb +test=top_$* \
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	@test -s $(THP_SHARED_OUT)/top_$*.trace || { echo "top_thp_$*: no trace written"; exit 1; }
+	$(PYTHON) -m dv.model.check $(THP_SHARED_OUT)/top_$*.trace
