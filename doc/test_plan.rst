@@ -179,6 +179,12 @@ Top-level tests
        random storage, precoder-only swaps while tracking, FEXT on wrapping
        aggressors through the unfolded decisions
      - in place
+   * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
+       top_thp_irq_timing
+     - the DFE-build tests of the same names without ``thp_``, run on the
+       THP build so its ``reset_req``, ``irq``, diagnostics stream and
+       ``retrain_req`` ports and its timing overflow move as well
+     - in place
    * - top_diag_capture, top_impulse_diag
      - snapshots of every pair, first tap, count and ``empty`` value under
        random ready, SLAVEERROR between captures and swaps, and the latency
