@@ -260,6 +260,11 @@ configuration that turns coverage off on every declaration that is not a
 port, and on the testbench and checker files. It is rewritten only when its
 text changes. A port declaration is recognized by its direction keyword at
 the start of a line and its trailing comma, as the house style writes it.
+Declarations with an assignment, and those inside functions and tasks, keep
+their coverage, because Verilator places branch points on the conditional
+operators of a declaration and counts a function's declarations among the
+lines of its block. With these kept, the line and branch points of a unit
+testbench are the same with and without the configuration.
 
 Figures
 ~~~~~~~

@@ -36,11 +36,16 @@ def code(text):
 
 def declarations(path):
     """Ports as {line: (name, first)} over every line a port spans, and the
-    line spans of every other declaration."""
+    line spans of the module-level declarations that are not ports."""
     lines = Path(path).read_text().splitlines()
     ports, others = {}, []
+    routine = False
     index = 0
     while index < len(lines):
+        if re.match(r"^\s*(function|task)\b", lines[index]):
+            routine = True
+        elif re.match(r"^\s*(endfunction|endtask)\b", lines[index]):
+            routine = False
         if not DECLARATION.match(lines[index]):
             index += 1
             continue
@@ -53,7 +58,9 @@ def declarations(path):
             name = re.search(r"(\w+)\s*,?$", text).group(1)
             for line in range(index + 1, last + 2):
                 ports[line] = (name, index + 1)
-        else:
+        elif not routine and "=" not in text:
+            # A declaration with an assignment keeps its coverage, because
+            # its conditional operators are branch points
             others.append((index + 1, last + 1))
         index = last + 1
     return ports, others
