@@ -244,7 +244,9 @@ CI runs the whole suite instrumented and then reads the figures::
 ``make coverage-tests`` runs only the unit tests and the reduced top tests
 with instrumentation and then ``make coverage``. A build folder must not mix
 plain and instrumented binaries, because ``make`` does not rebuild a binary
-when only ``COVERAGE`` changes.
+when only ``COVERAGE`` changes. Only the two top builds depend on the port
+configuration described below, so a unit testbench built before a change
+to that configuration must be deleted by hand.
 
 The generated simulation main writes its coverage file into the working
 directory, where tests that run side by side would overwrite each other. The
