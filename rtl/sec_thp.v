@@ -8,7 +8,9 @@
 
 `include "sec_defs.vh"
 
-module sec_thp (
+module sec_thp #(
+    parameter TAPS = `SEC_THP_TAPS
+) (
     input wire clk,
     input wire reset,
     input wire cfg_rate,
@@ -36,7 +38,6 @@ module sec_thp (
 );
 
   localparam PAIRS = `SEC_PAIRS;
-  localparam TAPS = `SEC_THP_TAPS;
   localparam LEVEL_W = `SEC_LEVEL_W;
   localparam COEF_W = `SEC_COEF_W;
   localparam THP_W = `SEC_THP_W;
