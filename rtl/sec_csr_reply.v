@@ -310,7 +310,11 @@ module sec_csr_reply #(
   wire end_coef = end_payload[WAIT_W-2];
   wire end_error = end_read ? end_payload[WAIT_W-3] : (results_empty ? result_error : result_head);
   wire end_last = end_payload[DATA_W];
-  wire [1:0] end_response = end_error ? SLVERR : OKAY;
+  // The response is OKAY between answers and in reset, so that it is known
+  // from the first cycle after reset, when the answer stage and the results
+  // queue head still hold unknown data.
+  wire end_answer = !reset && ((wait_valid[DELAY] && end_read) || end_write);
+  wire [1:0] end_response = (end_answer && end_error) ? SLVERR : OKAY;
   wire [DATA_W-1:0] coef_word = {{(DATA_W - COEF_W) {coef_data_reg[COEF_W-1]}}, coef_data_reg};
   wire [DATA_W-1:0] end_data = end_coef ? coef_word : end_payload[DATA_W-1:0];
   wire answer_last;
