@@ -131,3 +131,40 @@ formal:
 	        >/dev/null) && echo "PASS formal $$name $$task" || { echo "FAIL formal $$name $$task"; status=1; }; \
 	done; \
 	exit $$status
+
+# Layout unit by unit with the stock flow, the table of figures, then the
+# gate-level run. UNIT=<unit> lays out one unit of PNR_UNITS and reports it.
+PNR_RUNS := $(or $(UNIT),$(PNR_UNITS))
+pnr_run = BUILD=$(BUILD) bash syn/pnr.sh $(1) $(or $(PNR_MODULE_$(1)),$(1)) $(PNR_SET_$(1))
+
+.PHONY: pnr pnr-report pnr-gate
+pnr:
+	@$(if $(filter-out $(PNR_UNITS),$(PNR_RUNS)),echo "pnr: $(UNIT) is not in PNR_UNITS"; exit 2)
+	@status=0; \
+	$(foreach run,$(PNR_RUNS),$(call pnr_run,$(run)) || status=1;) \
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; \
+	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate || status=1;) \
+	exit $$status
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_RUNS)
+
+# Gate level: the DFE build at the place-and-route sizes, synthesized by
+# synth-top, leaves reset with every control output known in Icarus
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/synth/$(TOP)_dfe/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+
+$(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/config.mk syn/pnr.mk
+	@$(MAKE) --no-print-directory synth-top BUILD_KIND=dfe
+
+pnr-gate: $(GATE_NETLIST)
+	@test -n "$(FLOW_HOME)" || { echo "pnr-gate: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2005 -Irtl -s sec_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
+	    $(GATE_NETLIST) $(GATE_CELLS) dv/gate/sec_gate_reset_tb.v
+	$(VVP) -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
+	@grep -q '^PASS gate reset' $(GATE_DIR)/reset.log

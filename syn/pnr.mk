@@ -3,8 +3,34 @@
 # Every update group keeps at least one echo and one NEXT tap, the FFE keeps
 # three postcursors and the DFE four tail taps past its table. FFE_PRE stays
 # at full size because the 8-symbol latency depends on it. The THP precoder
-# has no size parameter and keeps its 24 taps.
+# keeps its 24 taps in the whole block.
 PNR_SIZE := ECHO_TAPS=16 NEXT_TAPS=8 FEXT_TAPS=6 FFE_TAPS=12 FFE_PRE=8 DFE_TAPS=8
 
 PNR_PARAMS_dfe := $(addprefix -set ,$(PNR_SIZE))
 PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
+
+# Unit layouts, smallest first
+#
+# The whole block is ten times what a layout can hold here, so each unit is
+# laid out on its own, from the same config and SDC, under 40,000 cells. A
+# run is named after its module unless PNR_MODULE_<run> says otherwise, and
+# PNR_SET_<run> holds its parameters. Units with a tap count take the sizes
+# above. sec_slicer_lane is one pair of the slicer with the DFE tap 1 loop,
+# sec_ffe_pair one pair of the FFE and sec_fext_victim the FEXT paths into
+# one pair. The precoder keeps its tap 1 loop and carry-save tail at any tap
+# count.
+PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane sec_csr \
+             sec_cancel_chain sec_thp sec_fext_victim sec_ffe_pair sec_txhist sec_train \
+             sec_adapt sec_txhist_thp
+
+PNR_MODULE_sec_txhist_thp := sec_txhist
+
+PNR_SET_sec_diag         := ECHO_TAPS=16
+PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
+PNR_SET_sec_thp          := TAPS=4
+PNR_SET_sec_fext_victim  := TAPS=6
+PNR_SET_sec_ffe_pair     := TAPS=12 PRE=8
+PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8
+PNR_SET_sec_train        := ECHO_TAPS=16
+PNR_SET_sec_adapt        := $(PNR_SIZE)
+PNR_SET_sec_txhist_thp   := THP=1 ECHO_TAPS=16 NEXT_TAPS=8
