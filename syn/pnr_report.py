@@ -46,9 +46,14 @@ def unit_figures(run_dir):
     figures["area"] = float(area)
     figures["util"] = float(util)
 
+    # The router's count after its last pass, and the markers it wrote out
     path = os.path.join(logs, "5_2_route.log")
-    figures["drc"] = int(last_match(r"Total number of violations = (\d+)", read(path), path,
+    figures["drc"] = int(last_match(r"Number of violations = (\d+)", read(path), path,
                                     "violation count"))
+    path = os.path.join(reports, "5_route_drc.rpt")
+    if os.path.isfile(path):
+        markers = len(re.findall(r"^\s*violation type", read(path), re.MULTILINE))
+        figures["drc"] = max(figures["drc"], markers)
 
     path = os.path.join(reports, "sec_signoff.txt")
     text = read(path)
