@@ -135,7 +135,7 @@ formal:
 # Layout unit by unit with the stock flow, the table of figures, then the
 # gate-level run. UNIT=<unit> lays out one unit of PNR_UNITS and reports it.
 PNR_RUNS := $(or $(UNIT),$(PNR_UNITS))
-pnr_run = BUILD=$(BUILD) bash syn/pnr.sh $(1) $(or $(PNR_MODULE_$(1)),$(1)) $(PNR_SET_$(1))
+pnr_run = BUILD=$(BUILD) PNR_UTIL=$(PNR_UTIL_$(1)) bash syn/pnr.sh $(1) $(or $(PNR_MODULE_$(1)),$(1)) $(PNR_SET_$(1))
 
 .PHONY: pnr pnr-report pnr-gate
 pnr:

@@ -24,7 +24,9 @@ export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and macros
-export CORE_UTILIZATION     = 50
+# A unit with many ports may need a larger die for its pins (PNR_UTIL_<run>
+# in syn/pnr.mk)
+export CORE_UTILIZATION     = $(or $(SEC_CORE_UTILIZATION),50)
 export PLACE_DENSITY        = 0.60
 export MACRO_PLACE_HALO     = 2 2
 export GDS_ALLOW_EMPTY      = fake.*

@@ -25,6 +25,10 @@ PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane s
 
 PNR_MODULE_sec_txhist_thp := sec_txhist
 
+# The slicer lane has 2,578 pins, which need a 248 um die perimeter, so it
+# is placed at a lower core utilization than the config's 50 %.
+PNR_UTIL_sec_slicer_lane := 35
+
 PNR_SET_sec_diag         := ECHO_TAPS=16
 PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
 PNR_SET_sec_thp          := TAPS=4

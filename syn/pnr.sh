@@ -42,6 +42,7 @@ export SEC_ROOT=$root
 export SEC_UNIT=$unit
 export SEC_TOP_PARAMS="${top_params[*]:-}"
 export WORK_HOME=$work
+export SEC_CORE_UTILIZATION=${PNR_UTIL:-}
 # Four cores, because the machine is shared while a layout runs
 export NUM_CORES=${PNR_CORES:-4}
 # abc hangs on a long TMPDIR
@@ -51,7 +52,7 @@ log=$work/flow.log
 stat=$work/reports/asap7/$unit/base/synth_stat.txt
 
 start=$(date +%s)
-echo "pnr: $run ($unit${SEC_TOP_PARAMS:+, $SEC_TOP_PARAMS}) in $work"
+echo "pnr: $run ($unit${SEC_TOP_PARAMS:+, $SEC_TOP_PARAMS}${PNR_UTIL:+, ${PNR_UTIL}% utilization}) in $work"
 if ! "${orfs[@]}" synth >"$log" 2>&1; then
     tail -n 20 "$log" >&2
     echo "pnr: synthesis of $run failed (log: $log)" >&2
