@@ -18,7 +18,8 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # above. sec_slicer_lane is one pair of the slicer with the DFE tap 1 loop,
 # sec_ffe_pair one pair of the FFE and sec_fext_victim the FEXT paths into
 # one pair. The precoder keeps its tap 1 loop and carry-save tail at any tap
-# count.
+# count. sec_train, sec_adapt and the THP sec_txhist are over the limit at
+# the smallest sizes tried, so their runs stop after synthesis and fail.
 PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane sec_csr \
              sec_cancel_chain sec_thp sec_fext_victim sec_ffe_pair sec_txhist sec_train \
              sec_adapt sec_txhist_thp
