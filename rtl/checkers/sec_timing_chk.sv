@@ -2,7 +2,9 @@
 
 `include "sec_defs.vh"
 
-module sec_timing_chk (
+module sec_timing_chk #(
+    parameter Z_W = `SEC_TIMING_Z_W
+) (
     input logic                         clk,
     input logic                         reset,
     input logic                         cfg_master,
@@ -10,6 +12,7 @@ module sec_timing_chk (
     input logic                         run,
     input logic                         take,
     input logic [`SEC_TIMING_INT_W-1:0] integrator,
+    input logic [              Z_W-1:0] loop_input,
     input logic [`SEC_TIMING_ACC_W-1:0] integral,
     input logic                         in_window,
     input logic [                 12:0] count,
@@ -86,12 +89,38 @@ module sec_timing_chk (
   a_lost_only_on_fall :
   assert property (@(posedge clk) disable iff (reset) !(timing_lock && run) |=> !lock_lost);
 
+  // Integrator: the exact sum, clipped to the register width, and the
+  // overflow event exactly when it clips
+  localparam INT_W = `SEC_TIMING_INT_W;
+  localparam logic signed [INT_W+1:0] INT_HIGH = ((INT_W + 2)'(1) <<< (INT_W - 1)) - 1;
+  localparam logic signed [INT_W+1:0] INT_LOW = -((INT_W + 2)'(1) <<< (INT_W - 1));
+
+  logic signed [INT_W+1:0] integrator_exact;
+  logic integrator_clips;
+  logic [INT_W-1:0] integrator_expected;
+
+  assign integrator_exact = (INT_W + 2)'($signed(integrator)) + (INT_W + 2)'($signed(loop_input));
+  assign integrator_clips = integrator_exact > INT_HIGH || integrator_exact < INT_LOW;
+  assign integrator_expected = (integrator_exact > INT_HIGH) ? INT_HIGH[INT_W-1:0] :
+      ((integrator_exact < INT_LOW) ? INT_LOW[INT_W-1:0] : integrator_exact[INT_W-1:0]);
+
+  a_integrator_exact :
+  assert property (@(posedge clk) disable iff (reset) run && take |=> integrator == $past(
+      integrator_expected
+  ));
+  a_integrator_flag :
+  assert property (@(posedge clk) disable iff (reset) 1'b1 |=> ovf_timing == $past(
+      run && take && integrator_clips
+  ));
+
   a_lost_pulse :
   assert property (@(posedge clk) disable iff (reset) lock_lost |=> !lock_lost);
 
 endmodule
 
-bind sec_timing sec_timing_chk u_chk (
+bind sec_timing sec_timing_chk #(
+    .Z_W(Z_W)
+) u_chk (
     .clk(clk),
     .reset(reset),
     .cfg_master(cfg_master),
@@ -99,6 +128,7 @@ bind sec_timing sec_timing_chk u_chk (
     .run(run),
     .take(take),
     .integrator(integrator_reg),
+    .loop_input(loop_input_reg),
     .integral(integral_reg),
     .in_window(in_window),
     .count(count_reg),

@@ -4,7 +4,7 @@ ADAPT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Irtl -Idv/unit/a
                 -Wno-style -j 4 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 ADAPT_RTL    := rtl/sec_adapt.v rtl/sec_adapt_ctl.v rtl/sec_adapt_error.v rtl/sec_adapt_group.v \
-                rtl/checkers/sec_adapt_chk.sv
+                rtl/checkers/sec_adapt_chk.sv rtl/checkers/sec_adapt_group_chk.sv
 ADAPT_TB     := dv/unit/adapt/tb_adapt.sv dv/unit/adapt/adapt_ref.svh dv/unit/adapt/adapt_stim.svh
 ADAPT_RAND   := +verilator+rand+reset+2
 

@@ -1,0 +1,56 @@
+// Formal harness for the FFE in-place update: every tap saturates to its exact value
+`include "sec_defs.vh"
+
+module sec_ffe_pair_formal (
+    input wire clk
+);
+
+  localparam TAPS = 4;
+  localparam PRE = 2;
+  localparam LIVE_W = `SEC_LIVE_W;
+  localparam STEP_W = LIVE_W + 2;
+
+  // Inputs are left open and so free in every cycle
+  sec_ffe_pair #(
+      .TAPS(TAPS),
+      .PRE (PRE)
+  ) dut (
+      .clk(clk)
+  );
+
+  wire [TAPS-1:0] saturates;
+  wire [TAPS-1:0] updated;
+
+  genvar k;
+  generate
+    for (k = 0; k < TAPS; k = k + 1) begin : g_tap
+      // Initialization, the hold value and the swap take precedence
+      assign updated[k] = dut.upd_en && !dut.init_en && !(dut.hold_en && (k == PRE - 1)) &&
+          !dut.exchange[k];
+
+      sec_saturation_check #(
+          .A_W(LIVE_W),
+          .B_W(STEP_W),
+          .R_W(LIVE_W)
+      ) u_check (
+          .enable   (updated[k]),
+          .a        (dut.g_tap[k].live_reg),
+          .b        (dut.g_tap[k].step),
+          .negative (dut.upd_negative),
+          .result   (dut.g_tap[k].live_next),
+          .saturates(saturates[k])
+      );
+    end
+  endgenerate
+
+  reg checked = 1'b0;
+  reg [TAPS-1:0] event_last;
+
+  always @(posedge clk) begin
+    checked <= 1'b1;
+    event_last <= saturates & updated;
+  end
+
+  always @(*) if (checked) assert (dut.upd_sat == |event_last);
+
+endmodule

@@ -1,0 +1,46 @@
+// Formal harness for the timing loop integrator: it saturates to its exact value
+`include "sec_defs.vh"
+
+module sec_timing_formal (
+    input wire clk
+);
+
+  localparam INT_W = `SEC_TIMING_INT_W;
+  localparam Z_W = `SEC_TIMING_Z_W;
+
+  // Inputs are left open and so free in every cycle
+  sec_timing #(
+      .THP(0)
+  ) dut (
+      .clk(clk)
+  );
+
+  wire saturates;
+  wire step = dut.run && dut.take;
+
+  sec_saturation_check #(
+      .A_W(INT_W),
+      .B_W(Z_W),
+      .R_W(INT_W)
+  ) u_check (
+      .enable   (step),
+      .a        (dut.integrator_reg),
+      .b        (dut.loop_input_reg),
+      .negative (1'b0),
+      .result   (dut.integrator_next),
+      .saturates(saturates)
+  );
+
+  reg checked = 1'b0;
+  reg reset_last;
+  reg event_last;
+
+  always @(posedge clk) begin
+    checked <= 1'b1;
+    reset_last <= dut.reset;
+    event_last <= step && saturates;
+  end
+
+  always @(*) if (checked && !reset_last) assert (dut.ovf_timing == event_last);
+
+endmodule

@@ -1,0 +1,66 @@
+// Bound checks for sec_ffe_pair: each in-place update saturates to its exact value
+
+`include "sec_defs.vh"
+
+module sec_ffe_pair_chk #(
+    parameter TAPS = 32,
+    parameter PRE  = 8
+) (
+    input logic            clk,
+    input logic            upd_en,
+    input logic            upd_negative,
+    input logic            hold_en,
+    input logic            init_en,
+    input logic [TAPS-1:0] exchange,
+    input logic            upd_sat
+);
+
+  localparam LIVE_W = `SEC_LIVE_W;
+  localparam STEP_W = LIVE_W + 2;
+  localparam WIDE_W = STEP_W + 2;
+  localparam logic signed [WIDE_W-1:0] HIGH = (WIDE_W'(1) <<< (LIVE_W - 1)) - 1;
+  localparam logic signed [WIDE_W-1:0] LOW = -(WIDE_W'(1) <<< (LIVE_W - 1));
+
+  logic [TAPS-1:0] saturates;
+
+  // The step is taken where it enters the adder, so its forming may change
+  for (genvar k = 0; k < TAPS; k++) begin : g_tap
+    logic signed [WIDE_W-1:0] exact;
+    logic [LIVE_W-1:0] expected;
+    logic updated;
+
+    assign updated = upd_en && !init_en && !(hold_en && (k == PRE - 1)) && !exchange[k];
+    assign exact = upd_negative ? WIDE_W'($signed(
+        sec_ffe_pair.g_tap[k].live_reg
+    )) - WIDE_W'($signed(
+        sec_ffe_pair.g_tap[k].step
+    )) : WIDE_W'($signed(
+        sec_ffe_pair.g_tap[k].live_reg
+    )) + WIDE_W'($signed(
+        sec_ffe_pair.g_tap[k].step
+    ));
+    assign saturates[k] = updated && ((exact > HIGH) || (exact < LOW));
+    assign expected = (exact > HIGH) ? HIGH[LIVE_W-1:0] :
+        ((exact < LOW) ? LOW[LIVE_W-1:0] : exact[LIVE_W-1:0]);
+
+    a_update_exact :
+    assert property (@(posedge clk) updated |-> sec_ffe_pair.g_tap[k].live_next == expected);
+  end
+
+  a_flag_exact :
+  assert property (@(posedge clk) 1'b1 |=> upd_sat == $past(|saturates));
+
+endmodule
+
+bind sec_ffe_pair sec_ffe_pair_chk #(
+    .TAPS(TAPS),
+    .PRE (PRE)
+) u_pair_chk (
+    .clk         (clk),
+    .upd_en      (upd_en),
+    .upd_negative(upd_negative),
+    .hold_en     (hold_en),
+    .init_en     (init_en),
+    .exchange    (exchange),
+    .upd_sat     (upd_sat)
+);
