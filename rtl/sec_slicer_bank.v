@@ -146,6 +146,12 @@ module sec_slicer_bank #(
   reg signed [COEF_W-1:0] coef;
   reg signed [LEVEL_W-1:0] level;
 
+  // Each tap's step and dither carry, named for the bound checks only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [DFE_TAPS*STEP_W-1:0] upd_step;
+  reg [DFE_TAPS-1:0] upd_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Live bank: initialization, swap, then in-place update
   // The step past the point is (x >>> k) plus the carry out of bit k - 1 of
   // x + rho. A subtraction takes the complement of that carry as its carry-in.
@@ -167,8 +173,10 @@ module sec_slicer_bank #(
       end else begin
         carry = dithered && carries[fine_shift];
       end
-      step   = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
-      step   = step >>> upd_shift;
+      step = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
+      step = step >>> upd_shift;
+      upd_step[k*STEP_W+:STEP_W] = step;
+      upd_carry[k] = carry;
       addend = {{(SUM_W - STEP_W) {step[STEP_W-1]}}, step};
       if (upd_negative) addend = ~addend;
       sum = $signed({{(SUM_W - LIVE_W) {live_reg[k*LIVE_W+LIVE_W-1]}}, live_reg[k*LIVE_W+:LIVE_W]})

@@ -36,6 +36,7 @@ module sec_adapt_group_formal (
           .enable   (1'b1),
           .a        (dut.rd_data[i*LIVE_W+:LIVE_W]),
           .b        (dut.g_entry[i].step),
+          .carry    (dut.g_entry[i].carry),
           .negative (dut.negative),
           .result   (dut.entry_sum[i*LIVE_W+:LIVE_W]),
           .saturates(saturates[i])

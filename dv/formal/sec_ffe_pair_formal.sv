@@ -24,6 +24,8 @@ module sec_ffe_pair_formal (
   genvar k;
   generate
     for (k = 0; k < TAPS; k = k + 1) begin : g_tap
+      // The history step of a tap already holds its dither carry, which the
+      // delay line adds. The checks below show that add to be exact.
       // Initialization, the hold value and the swap take precedence
       assign updated[k] = dut.upd_en && !dut.init_en && !(dut.hold_en && (k == PRE - 1)) &&
           !dut.exchange[k];
@@ -36,6 +38,7 @@ module sec_ffe_pair_formal (
           .enable   (updated[k]),
           .a        (dut.g_tap[k].live_reg),
           .b        (dut.g_tap[k].step),
+          .carry    (1'b0),
           .negative (dut.upd_negative),
           .result   (dut.g_tap[k].live_next),
           .saturates(saturates[k])
@@ -52,5 +55,28 @@ module sec_ffe_pair_formal (
   end
 
   always @(*) if (checked) assert (dut.upd_sat == |event_last);
+
+  // Dithered step through the delay line, formed step plus carry
+  wire signed [STEP_W:0] formed_step = $signed(dut.step_formed);
+  wire signed [STEP_W:0] first_step = $signed(dut.delay_reg[0]);
+  wire signed [STEP_W:0] second_step = $signed(dut.delay_reg[1]);
+  wire [STEP_W:0] dithered_step = formed_step + {{STEP_W{1'b0}}, dut.step_carry};
+  wire [STEP_W:0] first_sum = first_step + {{STEP_W{1'b0}}, dut.delay_carry_reg};
+  reg loaded_first = 1'b0;
+  reg loaded_second = 1'b0;
+  reg [STEP_W:0] expected_first;
+  reg [STEP_W:0] expected_second;
+
+  always @(posedge clk) begin
+    loaded_first <= dut.bcast_valid;
+    loaded_second <= loaded_first;
+    expected_first <= dithered_step;
+    expected_second <= expected_first;
+  end
+
+  always @(*) begin
+    if (loaded_first) assert (first_sum == expected_first);
+    if (loaded_second) assert (second_step == expected_second);
+  end
 
 endmodule

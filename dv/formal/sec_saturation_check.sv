@@ -1,15 +1,16 @@
-// Saturating add or subtract against its exact value, for the saturation harnesses
+// Saturating add or subtract of a step and its carry against the exact value
 module sec_saturation_check #(
     parameter A_W = 24,
     parameter B_W = 26,
     parameter R_W = 24
 ) (
-    input wire           enable,
-    input wire [A_W-1:0] a,
-    input wire [B_W-1:0] b,
-    input wire           negative,
-    input wire [R_W-1:0] result,
-    output wire          saturates
+    input  wire           enable,
+    input  wire [A_W-1:0] a,
+    input  wire [B_W-1:0] b,
+    input  wire           carry,
+    input  wire           negative,
+    input  wire [R_W-1:0] result,
+    output wire           saturates
 );
 
   localparam W = ((A_W > B_W) ? A_W : B_W) + 2;
@@ -19,7 +20,8 @@ module sec_saturation_check #(
   // Exact value in a width that cannot wrap
   wire signed [W-1:0] a_wide = $signed(a);
   wire signed [W-1:0] b_wide = $signed(b);
-  wire signed [W-1:0] exact = negative ? a_wide - b_wide : a_wide + b_wide;
+  wire signed [W-1:0] addend = b_wide + $signed({{(W - 1) {1'b0}}, carry});
+  wire signed [W-1:0] exact = negative ? a_wide - addend : a_wide + addend;
   wire high = exact > HIGH;
   wire low = exact < LOW;
   wire [R_W-1:0] expected = high ? HIGH[R_W-1:0] : (low ? LOW[R_W-1:0] : exact[R_W-1:0]);

@@ -21,13 +21,9 @@ module sec_slicer_bank_formal (
   wire [DFE_TAPS-1:0] saturates;
   wire [DFE_TAPS-1:0] updated;
 
-  // The bank forms its step in a loop, so we form it again from the level
   genvar k;
   generate
     for (k = 0; k < DFE_TAPS; k = k + 1) begin : g_tap
-      wire signed [STEP_W-1:0] scaled = {dut.upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
-      wire signed [STEP_W-1:0] step = scaled >>> dut.upd_shift;
-
       assign updated[k] = dut.upd_en && !dut.init && !dut.swap_tap[k];
 
       sec_saturation_check #(
@@ -37,7 +33,8 @@ module sec_slicer_bank_formal (
       ) u_check (
           .enable   (updated[k]),
           .a        (dut.live_reg[k*LIVE_W+:LIVE_W]),
-          .b        (step),
+          .b        (dut.upd_step[k*STEP_W+:STEP_W]),
+          .carry    (dut.upd_carry[k]),
           .negative (dut.upd_negative),
           .result   (dut.live_next[k*LIVE_W+:LIVE_W]),
           .saturates(saturates[k])

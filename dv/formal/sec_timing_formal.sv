@@ -9,11 +9,7 @@ module sec_timing_formal (
   localparam Z_W = `SEC_TIMING_Z_W;
 
   // Inputs are left open and so free in every cycle
-  sec_timing #(
-      .THP(0)
-  ) dut (
-      .clk(clk)
-  );
+  sec_timing #(.THP(0)) dut (.clk(clk));
 
   wire saturates;
   wire step = dut.run && dut.take;
@@ -26,6 +22,7 @@ module sec_timing_formal (
       .enable   (step),
       .a        (dut.integrator_reg),
       .b        (dut.loop_input_reg),
+      .carry    (1'b0),
       .negative (1'b0),
       .result   (dut.integrator_next),
       .saturates(saturates)

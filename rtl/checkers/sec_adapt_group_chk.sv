@@ -29,19 +29,18 @@ module sec_adapt_group_chk #(
   logic [ENTRIES*LIVE_W-1:0] expected;
   logic [ENTRIES-1:0] saturates;
 
-  // The step is taken where it enters the adder, so its forming may change
+  // The step and its dither carry are taken where they enter the adder, so
+  // their forming may change
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    logic signed [WIDE_W-1:0] coefficient;
+    logic signed [WIDE_W-1:0] addend;
     logic signed [WIDE_W-1:0] exact;
 
-    assign exact = negative ? WIDE_W'($signed(
-        rd_data[i*LIVE_W+:LIVE_W]
-    )) - WIDE_W'($signed(
+    assign coefficient = WIDE_W'($signed(rd_data[i*LIVE_W+:LIVE_W]));
+    assign addend = WIDE_W'($signed(
         sec_adapt_group.g_entry[i].step
-    )) : WIDE_W'($signed(
-        rd_data[i*LIVE_W+:LIVE_W]
-    )) + WIDE_W'($signed(
-        sec_adapt_group.g_entry[i].step
-    ));
+    )) + WIDE_W'(sec_adapt_group.g_entry[i].carry);
+    assign exact = negative ? coefficient - addend : coefficient + addend;
     assign saturates[i] = ((exact > HIGH) || (exact < LOW)) && (`SEC_UPDATE_GROUPS * i + int'(group) < TAPS);
     assign expected[i*LIVE_W+:LIVE_W] = (exact > HIGH) ? HIGH[LIVE_W-1:0] :
         ((exact < LOW) ? LOW[LIVE_W-1:0] : exact[LIVE_W-1:0]);

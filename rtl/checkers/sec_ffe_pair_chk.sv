@@ -7,6 +7,7 @@ module sec_ffe_pair_chk #(
     parameter PRE  = 8
 ) (
     input logic            clk,
+    input logic            bcast_valid,
     input logic            upd_en,
     input logic            upd_negative,
     input logic            hold_en,
@@ -23,7 +24,8 @@ module sec_ffe_pair_chk #(
 
   logic [TAPS-1:0] saturates;
 
-  // The step is taken where it enters the adder, so its forming may change
+  // The step is taken where it enters the adder, so its forming may change.
+  // The delay line has already added its dither carry.
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic signed [WIDE_W-1:0] exact;
     logic [LIVE_W-1:0] expected;
@@ -50,6 +52,18 @@ module sec_ffe_pair_chk #(
   a_flag_exact :
   assert property (@(posedge clk) 1'b1 |=> upd_sat == $past(|saturates));
 
+  // Dither carry of a broadcast step, added in the delay line without wrapping
+  logic signed [STEP_W:0] formed_step;
+  logic signed [STEP_W:0] delayed_step;
+  logic [STEP_W:0] dithered_step;
+
+  assign formed_step   = (STEP_W + 1)'($signed(sec_ffe_pair.step_formed));
+  assign delayed_step  = (STEP_W + 1)'($signed(sec_ffe_pair.delay_reg[1]));
+  assign dithered_step = formed_step + (STEP_W + 1)'(sec_ffe_pair.step_carry);
+
+  a_dither_exact :
+  assert property (@(posedge clk) bcast_valid |-> ##2 delayed_step == $past(dithered_step, 2));
+
 endmodule
 
 bind sec_ffe_pair sec_ffe_pair_chk #(
@@ -57,6 +71,7 @@ bind sec_ffe_pair sec_ffe_pair_chk #(
     .PRE (PRE)
 ) u_pair_chk (
     .clk         (clk),
+    .bcast_valid (bcast_valid),
     .upd_en      (upd_en),
     .upd_negative(upd_negative),
     .hold_en     (hold_en),
