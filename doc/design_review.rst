@@ -257,3 +257,65 @@ yet, and the row stays open until that test passes.
        accepted ``START`` or ``CAPTURE`` not yet acted already did.
      - ``csr_back_to_back``, ``top_capture_back_to_back``; the two INIT
        cases have no test (known issue)
+   * - 26
+     - A slave starts training from reset. INIT leaves the first FFE
+       precursor at 0 and a hold taken when the loop starts would keep that
+       0, so the eye never opens, lock never comes and every retrain repeats
+       it.
+     - high
+     - In EQUALIZE every FFE tap adapts freely until the timing loop takes
+       its first decision with an open eye. From then the first precursor
+       keeps its own live value, guard bits included, until the loop stops,
+       so every retrain takes it afresh (``FFE_HOLD.SOURCE``, reset 1). A
+       decision sliced on PAM16 before EQUALIZE counts as a closed eye. Lock
+       needs the eye open on every selected pair for the whole wait.
+     - ``ffe_adapt_400``, ``adapt_unit_400``, ``timing_unit_400``,
+       ``timing_spin_2500_*``, ``timing_spin_5000_*``, ``top_track_ppm_lock``;
+       ``top_link`` and ``top_track_step_unaided`` fail (known issues)
+   * - 27
+     - The CANCEL check compares the residual with raw power at 21 dB, but
+       the residual carries the ADC noise and the schedule reaches its best
+       cancellation only late, so the check fails and auto-retrain restarts
+       CANCEL without end.
+     - high
+     - ``CANCEL_CHECK`` resets to 5 (15 dB), under every cable's raw
+       echo-to-noise ratio (32.1 to 39.0 dB) and under what the reset
+       schedule reaches at the end of CANCEL. The 45 dB figure is measured
+       from the coefficient error against the cable model.
+     - ``make startup-acceptance`` (every check live, every case reaches
+       TRACK), ``model_startup``
+   * - 28
+     - THP build in TRACK: FEXT takes the unfolded decision u, but the
+       partner's line carries its precoded v, so the FEXT filter would have
+       to learn F / (1 + B), a tail that 16 taps cannot hold.
+     - medium
+     - Specified: each partner pair's v is rebuilt from our decisions by a
+       precoder recursion with the set we computed, and the THP build's
+       first FEXT lag moves to 4. Not built yet.
+     - none yet (known issue)
+   * - 29
+     - At the finest gears ``(x * 2^P) >>> s`` floors, so every positive
+       regressor moves a tap by 0 and every negative one by -1 LSB, and in
+       the THP build (smallest precoded value 2^-5) every tap drifts one way
+       whatever the error sign.
+     - high
+     - Every step past the regressor's point is rounded with a dither word,
+       a 20-bit LFSR per updater advanced 19 steps per use. Over one period
+       the expected step is exact to within 2^-20 of a live LSB in every
+       filter and both builds. Twenty steps per use would keep the word on a
+       fifth of its states and bias the finest steps.
+     - ``step_finest_dfe``, ``step_finest_thp``, ``model_units``,
+       ``adapt_unit_*``, ``ffe_adapt_*``, ``slicer_*``, ``top_adapt_*``
+   * - 30
+     - Two linked THP ports: one side's software is late, so that port fails
+       its exchange and restarts while the other enters TRACK and precodes
+       into a partner in CANCEL. A retrain while a precoder swap is armed
+       waits for a TRACK that never comes.
+     - high
+     - An EXCHANGE state of programmed length precedes TRACK in the THP
+       build. A port enters TRACK only if its own precoder swap is armed
+       (``CMD.ARM``) and software has set ``LINK.PARTNER_ARMED``, and
+       otherwise restarts with ``retrain_req``. INIT and IDLE cancel an armed
+       swap, and ARM is refused outside EXCHANGE.
+     - ``train_exchange_400``, ``train_exchange_200``, ``csr_thp_arm``,
+       ``csr_arm``; linked THP ports with one side late are not written

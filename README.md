@@ -47,7 +47,7 @@ Two builds come from one source through the `THP` parameter of `sec_top`.
 | Build | File list | Status |
 | --- | --- | --- |
 | DFE (plain transmit, receiver DFE) | `rtl/sec_dfe.f` | ships |
-| THP (transmit precoder, modulo slicer) | `rtl/sec_thp.f` | lint, elab, unit and top-level tests |
+| THP (transmit precoder, modulo slicer) | `rtl/sec_thp.f` | lint, elab, unit and top-level tests; the partner set and EXCHANGE are not yet in the reference model |
 
 Bound checkers are listed in `rtl/checkers.f` (and `rtl/checkers_thp.f`) and
 are compiled into every simulation with assertions on.
@@ -57,10 +57,12 @@ are compiled into every simulation with assertions on.
 Every unit runs at the top level, in the DFE build at full size and at both
 rates, and in the THP build at reduced size and both rates. Decisions, soft
 values, line-driver words, `train_state`, `retrain_req`, `phase_code`,
-diagnostics packets, the `irq` pin and the coefficients, MSE and status read
-back over the management port match the bit-accurate Python model exactly in
-the top-level tests, with adaptation running. The units, each with its own unit
-tests:
+diagnostics packets, the `irq` pin, every write response and the
+coefficients, MSE and status read back over the management port match the
+bit-accurate Python model exactly in the top-level tests, with adaptation
+running. The THP build's training feedback filter, EXCHANGE state and armed
+precoder swap are the exception: the model does not carry them yet. The units,
+each with its own unit tests:
 
 - ingress with DC offset and gain trim, clip detection and per-pair bulk
   delay applied less the smallest of the four settings
@@ -74,20 +76,26 @@ tests:
 - FEXT on lags 2 to 17, with level tables for lags 2 to 4 and a chain from
   lag 5, fed with unfolded decisions in the THP build
 - the DFE slicer with tap 1 closed in one cycle by speculation, PAM16 and
-  PAM2; the modulo slicer in the THP build
+  PAM2; the modulo slicer in the THP build, with a 24-tap training feedback
+  filter on the PAM2 decisions of EQUALIZE whose taps, frozen at the end of
+  EQUALIZE, are the precoder set the partner needs (read at `0xD80`)
 - adaptation: delayed sign-error LMS on every filter, a rotating eighth of
-  each canceller per symbol, the canceller error filtered by a rounded 8-bit
+  each canceller per symbol, every step finer than one live LSB rounded with
+  a dither from a 20-bit LFSR per updater so that its expectation is exact, the canceller error filtered by a rounded 8-bit
   copy of the FFE taps (at the shift of `FILT_CFG`) in reversed time order,
   freezes on `CTRL.FREEZE`, swaps, `reset_req` and clip bursts, the
   first-precursor hold and the INIT writes (FFE main tap from `FFE_INIT`)
 - the start-up sequencer (IDLE, INIT, CANCEL, QUIET, EQUALIZE, TRACK in the
-  role order), per-pair MSE, SNR and cancellation monitors with 8 fraction
-  bits below the sample, checks, divergence and retrain, with reset values
-  that take every cable of the model to TRACK with converged decisions
+  role order, and EXCHANGE before TRACK in the THP build, entered only when
+  both ends have armed their precoder swap), eight gears per phase each twice
+  as long as the one before, per-pair MSE, SNR and cancellation monitors with
+  8 fraction bits below the sample, checks, divergence and retrain
 - the timing loop with lock detection, driving `phase_code` in slave mode,
-  which in EQUALIZE takes a decision only while the eye is open; lock needs
-  the detector average inside its window for 4,096 decisions in a row and a
-  frequency term below about 490 ppm, so a turning phase never claims it
+  which in EQUALIZE takes a decision only while the eye is open; the first
+  FFE precursor adapts freely until the loop's first decision and is then
+  held at its own live value; lock needs the detector average inside its
+  window, the eye open on every selected pair for 4,096 decisions in a row
+  and a frequency term below about 490 ppm, so a turning phase never claims it
 - echo snapshots captured from the adapter's group reads and sent as
   Avalon-ST packets with readyLatency 1 and readyAllowance 2
 - the management slave with pipelined reads, bursts, the waitrequest
@@ -131,11 +139,12 @@ of its own.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the DFE build as Verilog-2005, then again with the bound checkers as SystemVerilog, then the THP build |
 | `make test` | every registered unit and top-level test, with the tally at the end |
-| `make COVERAGE=1 test` then `make coverage` | the same with Verilator's line and user coverage in the unit and reduced top testbenches, then lines and branches of `rtl/*.v` and the test plan's cover points, failing below 90 % or on a cover point never hit |
+| `make COVERAGE=1 test` then `make coverage` | the same with Verilator's line, user and port toggle coverage in the unit and both reduced top testbenches, then for each build the lines and branches of the code its reduced top elaborates, its ports toggled and the test plan's cover points, failing below 90 % of lines or branches in either build or on a cover point never hit |
 | `make elab` | Yosys over both builds at full size, failing on any latch that drives logic, initial value, combinational loop, undriven or multiply driven net |
 | `make synth UNIT=<module> [PARAMS="-set NAME=VALUE"]` | ORFS synthesis of one module on ASAP7 and its timing at the slow corner with a 2.5 ns clock, into `build/synth/<module>/` |
 | `make synth-top [BUILD_KIND=dfe\|thp]` | the same for the whole block at the place-and-route sizes of `syn/pnr.mk`, into `build/synth/sec_top_<kind>/` |
 | `make formal` | every task of every `dv/formal/*.sby`; an unfinished or undecided proof fails |
+| `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
 | `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy proof |
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
@@ -215,70 +224,68 @@ A DFE run takes about 45 minutes and 4 GB of memory, most of it in ABC.
 Each failing test below is listed in `dv/known_failures.txt` and runs in
 `make test` without failing it.
 
-- Start-up misses the 45 dB cancellation target on every cable
-  (`model_startup`, figures under Measured results). Three designs were
-  tried. The third (a rounded FFE copy at a programmable shift for the
-  filtered error, the INIT FFE at 0.156 instead of unity, monitors with
-  fraction bits, and new reset values for the step table, phase lengths and
-  checks) takes every cable to TRACK with converged decisions, but reaches
-  only 30.7 to 39.4 dB, while the float twin of the same structure reaches
-  36.1 to 43.0 dB. The model loses 1 to 11 dB against the twin. The likely
-  cause is that an update step `(x * 2^P) >>> s` floors every step finer
-  than one live LSB: at the echo and NEXT shifts 19 and 21 of the reset
-  table a positive level smaller than `2^(s - 17)` moves a tap by 0 and a
-  negative one by -1 LSB. Rounding the step, or more guard bits, are the next
-  things to try. A rotating eighth of each canceller per symbol, which the
-  requirements fix, also makes 45 dB at 320 taps slow. Two short-cable pairs
-  per rate are 0.52 to 0.69 dB under the twin against the 0.5 dB bound, and
-  the long cable at 400 MBd keeps a symbol error rate of 1 to 4 %. The 45 dB
-  measure is taken from the live coefficients against the true responses,
-  because the ADC noise floor sits 27 dB under raw echo. The model's
-  start-up acceptance runs as master only, because its line is open loop,
-  and it has not been run in the THP build.
-- A slave left at its reset values does not train unaided on the mid cable,
-  so two linked ports fail (`top_link`). `FFE_HOLD` resets with ENABLE set
-  and VALUE 0, so the slave holds its first precursor tap at 0 through
-  EQUALIZE, while the cable's first precursor is 0.17 to 0.22 of the cursor.
-  Its FFE cannot open the eye, the detector's gate stays closed, and in TRACK
-  the loop runs away (388 codes within 332 beats). With the hold off, or
-  with software setting `FFE_HOLD` from the live tap once in TRACK and only
-  then selecting detector pairs (`top_link` with `+hold_from_live`, not a
-  registered test), both ports run with no symbol errors and match the
-  model. The design fix is a hold that takes the tap's own live value when
-  the loop starts.
-- Lock is judged on 4,096 decisions in a row with the detector average
-  inside its window and the loop's frequency term below about 490 ppm. A far
-  end that moves faster than the loop can follow at all (2,500 to 5,000 ppm)
-  spins the error so fast that the average stays in the window, and can
-  still claim lock now and then. The MSE divergence count is what catches
-  such a line.
-- The bound checkers' cadence assertions (`a_cadence` in sec_slicer,
-  `a_txh_half_rate` in sec_txhist) fire on a beat off the cadence at a steady
-  200 MBd, which the specification allows (it sets `CADENCE_ERR` and leaves
-  alignment undefined). No test drives such a beat.
-- At full size a swap started just before a `CTRL.RATE` write can run up to
-  `SEC_ECHO_TAPS + SEC_SWAP_LEAD` beats after it, and its products, one beat
-  off after the rate change, could outlast the undefined range the
-  specification gives for the write. No test covers it.
-- No test drives a `SWAP` into the first cycle after `reset` with
-  `CTRL.AUTO_START` set, or into the cycle in which a restart that waited
-  for a swap fires. The refusal of both is in the RTL and the model.
-- Write responses are not recorded in the top-level trace, so the model's
-  judgement of commands is checked through their effects, and the testbench
-  checks the responses against the rule.
-- `OVF_THP` can never be set, because nothing in the precoder saturates.
-- Verilator's line coverage counts procedural code only, so continuous
-  assignments are not in the coverage figures.
-- The whole block has not been placed. Even at the place-and-route sizes it
-  has about 656,000 cells in the DFE build, because the units without a size parameter (the
-  FFE precursors, the THP precoder, sec_train, sec_diag and sec_csr) do not
-  shrink. That is ten times what fits in the memory of these machines for a
-  layout (about 60,000 cells in 18 GB), so a layout needs a larger machine or
-  a hierarchical flow with the units placed as blocks. The THP build has
-  about 860,000 cells at those sizes, and a synthesis run of it needs about
-  100 minutes and 3 GB on a shared machine.
-- No formal proof covers the management port's command order yet; a bounded
-  check of it did not finish in reasonable time.
+- The full-size start-up misses 45 dB of cancellation on every cable and
+  rate (`make startup-acceptance`, figures under Measured results), after
+  two attempts at the step schedule with the dithered steps and the doubling
+  gears. The model stays 8 to 10 dB under the least-squares bound of the
+  structure, because sign-error LMS from a cold start gains slowly and the
+  filtered error of EQUALIZE and TRACK adapts the cancellers about half as
+  fast as the residual of CANCEL. On the long cable at 400 MBd the
+  single-tap `FFE_INIT` leaves about 22 % of the PAM2 decisions wrong when
+  EQUALIZE starts, so the FFE decays and the DFE settles on its own
+  decisions in the model and the twin alike. The reduced-size `model_startup`
+  fails on that case only. An RTL start-up at full size, bit-exact against
+  the model into TRACK, has not been run.
+- With the echo set from our own transmit level through 10 dB of front-end
+  rejection, the frozen MMSE set of the long cable at 400 MBd measures
+  25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
+  (`model_mmse`). The other five cases agree with their predictions.
+- Two linked ports from reset values with only role and rate written do not
+  train (`top_link` and its variants on the three cables at both rates). The
+  two-port cable's echo arrives 14 beats after the line word, which needs
+  `DELAY_p.ALIGN` 6, while ALIGN resets to 0 for the single-port front end's
+  8 beats, and both ports then fail the CANCEL check and restart.
+  `top_link_short_200`, `top_link_long_200` and the full-size
+  `top_link_mid_400_full` have not been run to their end.
+- A slave with `FFE_HOLD` at its reset value and a phase step in the first
+  cycle of EQUALIZE keeps its phase in TRACK but never locks, and 6,216 of
+  its last 8,192 decisions are wrong (`top_track_step_unaided`). The same
+  start-up with the hold programmed from a loaded set passes
+  (`top_track_step_after_cancel`).
+- Far ends at 2,500 and 5,000 ppm never lock, as the lock rule requires, but
+  their MSE settles at 0.35 to 0.38 level squared, under the reset
+  `MSE_DIV_THRESH` of 1.0, so no divergence is raised within 40,000 beats
+  (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`).
+- The reference model does not carry the THP build's training feedback
+  filter, EXCHANGE, `CMD.ARM`, `LINK` and the `0xD80` window, so
+  `top_thp_swap_precoder` passes its own checks but fails the trace check.
+  Two linked THP ports, a set armed late, and a retrain or rate change while
+  a precoder swap is armed have no top-level test yet.
+- FEXT in the THP build's TRACK still runs on the unfolded decision u. The
+  rebuild of the partner's v by a precoder recursion, with the THP build's
+  first FEXT lag moved to 4, is specified but not built.
+- The off-cadence tests (`top_cadence_steady_400`, `top_cadence_steady_200`)
+  print the symbol errors after the cadence is regular again instead of
+  bounding them, because the testbench cable keeps one line-driver word per
+  beat and goes a symbol off after such beats. The model still checks every
+  decision. The rate-change tests put no absolute bound on the MSE after
+  their retrain, which only the model's exact comparison checks.
+- The management port's order, allowance and `reset_req` drain are proved
+  to depth 12 only, because k-induction with the harness invariants did not
+  finish. The monitor averages have no formal proof.
+- The branch that holds sec_train's beat position at its maximum needs
+  4,194,303 beats in one phase, which no test runs, and counts as a miss.
+  Verilator's line coverage counts procedural code only, so continuous
+  assignments are seen only through the port toggle figure.
+- Units over 40,000 cells at their layout sizes have not been laid out:
+  sec_adapt (57,200 cells), sec_train (40,985, whose four pair monitors have
+  no size parameter), sec_txhist in the THP build (133,082, sized by the
+  alignment span) and sec_fext (45,958 even at 3 taps, so its victim unit is
+  laid out instead). sec_csr, sec_fext_victim, sec_ffe_pair and the DFE
+  build's sec_txhist are set up in `syn/pnr.mk` but have not been run. The
+  gate-level top-level test on the synthesized netlist has not been run.
+- The synthesis rows of sec_thp and of both whole-block builds were measured
+  before this release's RTL changes and have not been rerun.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
