@@ -1,10 +1,13 @@
 # Two linked ports on one cable, in a testbench of their own. The ports start
 # from reset values with only their role and rate written. top_link is the mid
-# cable at 400 MBd, and the _full test runs at full size.
+# cable at 400 MBd. The _full run at full size takes two start-ups of 400,000
+# symbols through the full-size chains, so it runs outside make test, like the
+# full-size start-up acceptance.
 
 TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_200 \
-                  top_link_long_400 top_link_long_200 top_link_mid_400_full
+                  top_link_long_400 top_link_long_200
 TESTS += $(TOP_TESTS_LINK)
+TOP_TESTS_LINK += top_link_mid_400_full
 
 LINK_OUT     := $(BUILD)/link
 LINK_SOURCES := dv/tb/sec_tb_link.sv $(wildcard dv/bfm/*.sv) $(wildcard dv/models/*.sv)
