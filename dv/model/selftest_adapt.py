@@ -1001,9 +1001,9 @@ def test_adapt(out):
         frozen.update(reference.frozen_by)
         holds += reference.holds
         dithered.update(reference.dithered)
+        keeps += reference.keeps
     # echo, NEXT, FEXT, FFE and DFE by their first word
     expect({0, 4, 16, 28, 32} <= dithered, f"some updaters never used their dither word: {sorted(dithered)}")
-        keeps += reference.keeps
     expect({CANCEL, EQUALIZE, TRACK} <= seen_states, f"the runs never adapted in every state: {seen_states}")
     expect(frozen == {"FREEZE", "swap", "reset_req", "clip"}, f"freeze sources seen: {sorted(frozen)}")
     expect(holds > 0, "the first precursor hold never acted")
