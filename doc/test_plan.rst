@@ -82,6 +82,29 @@ Unit tests
        on unfolded decisions
      - in place
 
+   * - dithered steps
+     - the step at the finest shift (30) with the smallest regressor in each
+       build (level 1, precoded value 2^-5, the smallest residual), summed
+       over one dither period, within 2 LSB of the exact total, where the
+       truncated step would miss it (``step_finest_dfe``, ``step_finest_thp``)
+     - in place
+   * - training feedback filter (THP build)
+     - first-tap choice of two candidates, PAM2 decisions without a fold,
+       updates with their dither word, the frozen set and its window, INIT
+       (``thp_train_fb_400``, ``thp_train_fb_200``); EXCHANGE length, TRACK
+       entry only with both arms set, restart otherwise (``train_exchange_400``,
+       ``train_exchange_200``); ARM refused outside EXCHANGE and in the DFE
+       build, the locked shadow precoder window, the swap at TRACK entry and
+       its cancellation by INIT (``csr_arm``, ``csr_thp_arm``)
+     - in place
+   * - refusals and lock
+     - a ``CTRL`` write changing RATE around a swap refused with nothing
+       changed (``csr_rate_swap``); no lock at 2,500 and 5,000 ppm at both
+       rates (``timing_spin_2500_*``, ``timing_spin_5000_*``); a closed eye
+       restarting the lock wait; the first precursor kept at its own value
+       from the loop's first decision
+     - in place
+
 Top-level tests
 ---------------
 
@@ -201,6 +224,48 @@ Top-level tests
        against the rule and the model
      - in place
 
+   * - top_link, top_link_{short,mid,long}_{400,200}
+     - two ports from reset values with only role and rate written, both
+       reaching TRACK with no symbol errors, checked against the model;
+       ``top_link_mid_400_full`` is the same at full size and runs outside
+       ``make test``
+     - failing (known issue)
+   * - top_track_step_unaided
+     - ``FFE_HOLD`` at its reset value, a phase step at the start of
+       EQUALIZE, lock and clean decisions in TRACK
+     - failing (known issue)
+   * - top_track_fast_{2500,5000}_{400,200}
+     - far ends faster than the loop can follow: no lock, and the divergence
+       path raised
+     - failing (known issue)
+   * - top_track_ppm_lock, top_track_ppm_200
+     - a fresh acquisition at 100 ppm in TRACK and its lock time
+     - in place
+   * - top_cadence_steady_400, top_cadence_steady_200
+     - off-cadence beats raise ``CADENCE_ERR`` and ``irq``, and decisions
+       match the model from ``SEC_FLUSH`` beats after the cadence is regular
+       again
+     - in place
+   * - top_capture_busy
+     - ``CAPTURE`` during a snapshot answered SLAVEERROR, one packet sent
+     - in place
+   * - top_swap_rate_full
+     - a rate change during or just before a swap refused with ``CTRL``
+       unchanged, a write keeping RATE taken, full size
+     - in place
+   * - top_swap_after_reset, top_swap_restart_fire
+     - ``SWAP`` in the first cycle after reset with ``AUTO_START`` set, and in
+       the cycle a restart that waited for a swap fires, both refused
+     - in place
+   * - top_mse_rule
+     - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
+       ``DIV_COUNT`` decisions of TRACK, and with the rule kept TRACK holds
+     - in place
+   * - write responses
+     - every top-level trace records each write and its response, and the
+       checker compares each response with the model's judgement
+     - in place
+
 Formal
 ------
 
@@ -209,6 +274,24 @@ beat only when ready was high one or two cycles before, sends the header and
 every buffer word once and in order with the right framing and ``empty``, and
 never stalls while ready stays high. The proof is unbounded (ABC PDR), and a
 cover task shows a long packet ending after the sink paused.
+
+The saturation proofs show that every update adder returns the saturated
+exact value of the coefficient plus or minus the step and its dither carry,
+with its overflow event exactly when it clips, and the same for the ingress
+trim, the timing integrator and the clip counters. The command unit's swap,
+``START`` and ``CAPTURE`` timing is proved unbounded at 8 echo taps. The
+management transport, with the register file and windows cut away, is checked
+to depth 12: a command of free choice gets its answers after exactly those
+owed before it and of its own kind, within the allowance, the pending-read
+limit, the write-beat order and the ``reset_req`` drain. The swap proof drives
+an 8-tap chain for 40 cycles from reset and shows that only each tap's own
+exchange changes its live bank during a wavefront and that every output comes
+from one set. Each property is also a concurrent assertion in its unit's bound
+checker.
+
+The full-size start-up acceptance (``make startup-acceptance``) runs outside
+``make test``, because each of its six start-ups takes about ten minutes in
+the model.
 
 Cover points
 ------------

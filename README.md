@@ -171,8 +171,17 @@ specification.
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
 | Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build; `OVF_THP` stays 0 | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
-| Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,138 symbols, 0.37 codes rms phase error | `make test` (`timing_acquire_400`) |
+| Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols | `make test` (`timing_acquire_400`) |
+| Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms) | `make test` (`timing_drift_400`, `timing_drift_200`) |
+| Far ends at 2,500 and 5,000 ppm, unit closed loop, both rates | no lock | `make test` (`timing_spin_2500_400`, `timing_spin_2500_200`, `timing_spin_5000_400`, `timing_spin_5000_200`) |
+| Fresh acquisition at 100 ppm in TRACK, slave, 64 echo and 32 NEXT taps, `STATUS.LOCK` polled every 128 beats | lock 4,144 beats after the loop restarts at 400 MBd, 4,140 at 200 MBd | `make test` (`top_track_ppm_lock`, `top_track_ppm_200`) |
 | Diagnostics source: ready window, beat order, framing and progress under any ready pattern | proved, unbounded | `make formal` |
+| Coefficient updates of the canceller groups, FFE and DFE, ingress trim and timing integrator: each result the exact value clipped to its width (for updates, coefficient plus or minus step and dither carry), the overflow event exactly when it clips; clip counters stop at 0xFFFF; sticky bits set the cycle after their event | proved, unbounded | `make formal` (`sec_saturation`) |
+| Command unit at 8 echo taps: SWAP marks, SWAP_PENDING, CAPTURE and START act in their specified cycles | proved, unbounded | `make formal` (`sec_csr_ctl`) |
+| Management transport with the register file and windows cut to free inputs, four-word regions, bursts up to 8: every command within the allowance taken and none beyond, answers in command order and of the command's kind (a read burst exactly burstcount beats, a write one response), no answer unless one is owed, at most 4 pending reads, write beats in order at their burst addresses, at most 10 cycles without an answer while one is owed | bounded, depth 12 | `make formal` (`sec_csr_mm_order`) |
+| The same under `reset_req`: commands taken under it answer SLAVEERROR with zero read data and none of their beats acts, waitrequest high except while a burst opened before `reset_req` is still open, a write answered no earlier than its last beat acts | bounded, depth 12 | `make formal` (`sec_csr_mm_drain`) |
+| Swap in an 8-tap canceller chain, with and without the product register: during a wavefront the live bank changes only by each tap's own exchange, one exchange per tap, every output from one set | bounded, 40 cycles (a whole wavefront takes 17) | `make formal` (`sec_cancel_swap`) |
+| Every formal task on one core | 893 s on a shared machine | `make formal` |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
@@ -185,28 +194,53 @@ specification.
 | Long run at 100 ppm with raised noise and a changing offset | phase within 2 codes, 15 to 21 symbol errors per 32,768 beats from the noise, not growing | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage of `rtl/*.v` over the unit and reduced top tests, after 2 exclusions | 1,200 of 1,200 lines, 633 of 634 branches; 40 of 40 cover points hit | `make COVERAGE=1 test`, `make coverage` |
+COVERAGE_ROWS
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,246 beats after the swap, TRACK again 348,572 beats after it, MSE 0.037 to 0.044 (the good set 0.042 to 0.047), one `retrain_req` | `make test` (`top_bad_set_retrain`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
-| sec_ffe at full size, worst setup slack, WC corner, 2.5 ns, measured before the rounded 8-bit copy for the filtered error was added (not rerun since) | +220.0 ps, 381,434 cells, 47,405 um2 | `make synth UNIT=sec_ffe` |
+SYNTH_FFE_ROW
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +365.5 ps, 109,026 cells, 13,527 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size, worst setup slack | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
 | sec_adapt at full size, worst setup slack | +782.1 ps, 273,189 cells, 33,022 um2 | `make synth UNIT=sec_adapt` |
-| sec_train, worst setup slack | +404.3 ps, 40,506 cells | `make synth UNIT=sec_train` |
-| sec_timing, worst setup slack | +845.3 ps, 8,631 cells | `make synth UNIT=sec_timing` |
+| sec_train (DFE build), worst setup slack | +313.5 ps, 40,507 cells, 4,708 um2 | `make synth UNIT=sec_train` |
+| sec_timing, worst setup slack | +897.1 ps, 8,845 cells, 1,072 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,509.6 ps, 39,422 cells | `make synth UNIT=sec_diag` |
-| sec_thp (precoder), worst setup slack | +480.4 ps, 145,325 cells | `make synth UNIT=sec_thp` |
-| sec_csr, worst setup slack | +1,097.9 ps, 13,028 cells, 1,794 um2 | `make synth UNIT=sec_csr` |
+| sec_thp (precoder), worst setup slack, measured before this release's changes (a size parameter only) | +480.4 ps, 145,325 cells | `make synth UNIT=sec_thp` |
+| sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +43.9 ps, 105,096 cells | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
+| sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +875.8 ps, 24,542 cells, 2,868 um2 (before the dither +889.4 ps, 21,771 cells, 2,565 um2) | `make synth UNIT=sec_adapt_group` |
+| sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +347.0 ps, 45,221 cells, 5,735 um2 | `make synth UNIT=sec_slicer_bank` |
+| sec_csr (DFE build), worst setup slack, measured before the response was held at OKAY between answers (two gates in sec_csr_reply) | +1,106.1 ps, 15,575 cells, 2,123 um2 | `make synth UNIT=sec_csr` |
 | sec_ingress, worst setup slack | +1,049.8 ps, 11,852 cells | `make synth UNIT=sec_ingress` |
 | sec_txhist at full size, worst setup slack | +1,163.9 ps, 106,106 cells (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
-| Whole block, THP build, place-and-route sizes, worst setup slack, measured on this design before the `SWAP` refusal for an INIT due without a command (one more input to that refusal in sec_csr_ctl) | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +345.3 ps, 656,195 cells, 83,674 um2 (`MSE_CFG.LEAK` register to a monitor average) | `make synth-top` |
+| Whole block, THP build, place-and-route sizes, worst setup slack, measured before this release's changes | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack, measured before this release's changes | +345.3 ps, 656,195 cells, 83,674 um2 (`MSE_CFG.LEAK` register to a monitor average) | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
-no buffer tree until CTS. No place-and-route run has been made.
+no buffer tree until CTS.
+
+`make pnr` lays the block out unit by unit on ASAP7, each unit at the sizes in
+the table of `syn/pnr.mk` from the one `syn/config.mk` and `syn/constraint.sdc`,
+at 2.5 ns with the slow (WC) and fast (BC) corners. Every row below has every
+net routed and no router DRC violation.
+
+| Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
+| --- | --- | --- | --- | --- | --- |
+| sec_diag (`ECHO_TAPS=16`) | 5,804 | 858 | 52 % | +1,289.9 / +1,690.8 ps | +14.0 / +35.4 ps |
+| sec_timing | 8,631 | 1,057 | 51 % | +700.2 / +1,420.5 ps | +21.3 / +33.1 ps |
+| sec_slicer_modulo | 11,141 | 1,256 | 55 % | +277.3 / +1,188.7 ps | +61.6 / +35.9 ps |
+| sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
+| sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
+LAYOUT_EXTRA
+The sec_timing and sec_slicer_modulo layouts ran before this release's
+changes to those two modules (the lock rule, and PAM2 decisions without a fold
+beside the training feedback filter) and have not been rerun. sec_diag,
+sec_ingress and sec_slicer_lane have not changed since their layouts.
+
+| Gate-level check | Result | Measured by |
+| --- | --- | --- |
+| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running | every control output known for 420 cycles after a one-cycle reset; an ID read and an `IRQ_ENABLE` write answered OKAY | `make pnr` (`pnr-gate`) |
 
 The whole block is synthesized at the place-and-route sizes kept in
 `syn/pnr.mk`: 16 echo taps, 8 NEXT taps, 6 FEXT taps, 12 FFE taps with the
