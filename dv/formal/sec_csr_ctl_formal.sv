@@ -13,21 +13,26 @@ module sec_csr_ctl_formal (
   (* anyseq *) wire reset;
   (* anyseq *) wire sym_valid;
   (* anyseq *) wire probe_valid;
-  (* anyseq *) wire [6:0] probe_fields;
+  (* anyseq *) wire [`SEC_COMMAND_W-1:0] probe_fields;
   (* anyseq *) wire init_busy;
   (* anyseq *) wire init_due;
   (* anyseq *) wire capture_busy;
+  (* anyseq *) wire [`SEC_STATE_W-1:0] train_state;
+  (* anyseq *) wire exchange_pass;
 
   wire probe_error;
   wire swap_mark;
   wire [1:0] swap_class;
   wire swap_pending;
+  wire swap_claim;
   wire swap_done;
+  wire precoder_armed;
   wire cmd_start;
   wire cmd_halt;
   wire cmd_capture;
 
   sec_csr_ctl #(
+      .THP      (1),
       .ECHO_TAPS(ECHO_TAPS),
       .FFE_PRE  (FFE_PRE)
   ) dut (
@@ -40,9 +45,13 @@ module sec_csr_ctl_formal (
       .init_busy   (init_busy),
       .init_due    (init_due),
       .capture_busy(capture_busy),
+      .train_state (train_state),
+      .exchange_pass(exchange_pass),
+      .precoder_armed(precoder_armed),
       .swap_mark   (swap_mark),
       .swap_class  (swap_class),
       .swap_pending(swap_pending),
+      .swap_claim  (swap_claim),
       .swap_done   (swap_done),
       .cmd_start   (cmd_start),
       .cmd_halt    (cmd_halt),
@@ -73,6 +82,9 @@ module sec_csr_ctl_formal (
 
   always @(*) if (!started) assume (reset);
 
+  // The sequencer passes EXCHANGE only with our precoder swap armed
+  always @(*) if (exchange_pass) assume (precoder_armed);
+
   always @(posedge clk) begin
     started <= 1'b1;
     if (reset) begin
@@ -81,7 +93,13 @@ module sec_csr_ctl_formal (
       beat_last <= 1'b0;
     end else begin
       beat_last <= mark_beat;
-      if (take_swap) begin
+      if (exchange_pass && !swapping) begin
+        // the armed precoder swap acts from the next beat
+        swapping <= 1'b1;
+        tx_only <= 1'b1;
+        settle <= 2'd0;
+        beat <= DRAIN;
+      end else if (take_swap) begin
         swapping <= 1'b1;
         tx_only <= (take_class == `SEC_SWAP_TX);
         settle <= 2'd1;

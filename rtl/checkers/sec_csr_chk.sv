@@ -56,6 +56,7 @@ module sec_csr_chk #(
     input logic        start_taken,
     input logic        halt_taken,
     input logic        swap_taken,
+    input logic        swap_armed_start,
     input logic [ 1:0] swap_class_taken,
     input logic        capture_taken,
     input logic        init_busy,
@@ -470,7 +471,13 @@ module sec_csr_chk #(
       start_due <= 1'b0;
     end else begin
       swap_mark_due <= swap_beat_now && swap_beat == SWAP_MARK;
-      if (swap_taken) begin
+      if (swap_armed_start && !swap_running) begin
+        // the armed precoder swap acts from the next beat
+        swap_running <= 1'b1;
+        swap_tx_only <= 1'b1;
+        swap_settle <= 2'd0;
+        swap_beat <= SWAP_MARK;
+      end else if (swap_taken) begin
         swap_running <= 1'b1;
         swap_tx_only <= swap_class_taken == `SEC_SWAP_TX;
         swap_settle <= 2'd1;
@@ -573,6 +580,7 @@ bind sec_csr sec_csr_chk #(
     .start_taken             (u_ctl.accept && u_ctl.field_start),
     .halt_taken              (u_ctl.accept && u_ctl.field_halt),
     .swap_taken              (u_ctl.accept && u_ctl.field_swap),
+    .swap_armed_start        (u_ctl.exchange_pass),
     .swap_class_taken        (u_ctl.field_class),
     .capture_taken           (u_ctl.accept && u_ctl.field_capture),
     .init_busy               (init_busy),

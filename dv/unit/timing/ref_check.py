@@ -71,14 +71,14 @@ check("code step every 78 symbols at 100 ppm", round(1 / 0.0128), 78)
 
 # The step of decision n shows on phase_code from U + 1 = T0(n + 8) + 17. The
 # beat in cycle 10 is the first after reset, so the loop starts after its U.
-def first_steps(second_soft, state=TRACK):
+def first_steps(second_soft, state=TRACK, since=15):
     ref = TimingRef()
     codes = []
     beats = {10: [(8, 256 + 384, 1)] * PAIRS, 11: [(8, second_soft, -1)] * PAIRS}
     for cycle in range(40):
         level = pack(beats.get(cycle + 1, beats[10]))[1]
         word = pack(beats[cycle])[0] if cycle in beats else 0
-        out = ref.step(Inputs(reset=int(cycle == 0), state=state if cycle > 14 else 0, kp=0,
+        out = ref.step(Inputs(reset=int(cycle == 0), state=state if cycle >= since else 0, kp=0,
                               ki=31, slc_valid=int(cycle in beats), decision=word, level=level))
         codes.append(out.phase_code)
     return codes, [c for c in range(1, 40) if codes[c] != codes[c - 1]]
@@ -88,7 +88,9 @@ codes, moved = first_steps(256)
 check("decision cycle to update cycle U", LAT + U_DELAY, 16)
 check("first phase step (beat in cycle 11, U in 15)", moved, [16])
 check("phase of z = 4 * 384 at KP_SHIFT 0", codes[16], (4 * 384 << 9) >> FRAC_W)
-check("the same in EQUALIZE", first_steps(256, EQUALIZE)[1], [16])
+# In EQUALIZE the beats must be sliced in EQUALIZE too, or their eye counts as closed
+check("the same in EQUALIZE", first_steps(256, EQUALIZE, since=9)[1], [16])
+check("no step from decisions sliced on PAM16 before EQUALIZE", first_steps(256, EQUALIZE)[1], [])
 # d of exactly two levels on the second beat closes the eye, which only EQUALIZE checks
 check("a closed eye is not taken in EQUALIZE", first_steps(256 + GATE, EQUALIZE)[1], [])
 check("nor checked in TRACK", first_steps(256 + GATE)[1], [16])

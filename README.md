@@ -274,13 +274,14 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
   (`model_mmse`). The other five cases agree with their predictions.
-- Two linked ports from reset values with only role and rate written do not
-  train (`top_link` and its variants on the three cables at both rates). The
-  two-port cable's echo arrives 14 beats after the line word, which needs
-  `DELAY_p.ALIGN` 6, while ALIGN resets to 0 for the single-port front end's
-  8 beats, and both ports then fail the CANCEL check and restart.
-  `top_link_short_200`, `top_link_long_200` and the full-size
-  `top_link_mid_400_full` have not been run to their end.
+- Two linked ports from reset values with only role and rate written train
+  on the short cable at 200 MBd (`top_link_short_200`) but not on the other
+  five cases (`top_link`, `top_link_mid_200`, `top_link_short_400`,
+  `top_link_long_400`, `top_link_long_200`). The two-port cable's echo
+  arrives 14 beats after the line word, which needs `DELAY_p.ALIGN` 6, while
+  ALIGN resets to 0 for the single-port front end's 8 beats, and both ports
+  then fail the CANCEL check and restart. The full-size
+  `top_link_mid_400_full`, which runs outside `make test`, has not been run.
 - A slave with `FFE_HOLD` at its reset value and a phase step in the first
   cycle of EQUALIZE keeps its phase in TRACK but never locks, and 6,216 of
   its last 8,192 decisions are wrong (`top_track_step_unaided`). The same
