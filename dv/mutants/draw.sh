@@ -29,9 +29,15 @@ random_stream() {
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 cut -f2,3 "$table" | grep -v '^[#f]' | sort -u >"$work/taken" || true
+cut -f2,4 "$table" | grep -v '^[#f]' | sort -u >"$work/taken_text" || true
 python3 "$faults" candidates "${files[@]}" |
     while IFS=$'\t' read -r file line kind; do
-        grep -qxF "$file"$'\t'"$line" "$work/taken" || printf '%s\t%s\t%s\n' "$file" "$line" "$kind"
+        grep -qxF "$file"$'\t'"$line" "$work/taken" && continue
+
+        # Edits above a drawn line move it, so its text is checked as well
+        text=$(sed -n "${line}p" "$file" | sed 's#//.*##; s/^[[:space:]]*//; s/[[:space:]]*$//')
+        grep -qxF "$file"$'\t'"$text" "$work/taken_text" && continue
+        printf '%s\t%s\t%s\n' "$file" "$line" "$kind"
     done >"$work/candidates"
 grep -P '\tcontrol$' "$work/candidates" >"$work/control" || true
 grep -P '\tdata$' "$work/candidates" >"$work/data" || true
