@@ -133,7 +133,8 @@ targets with coverage, the formal proofs and the mutants. Each top
 testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own.
+of its own. A whole `.ci/run` on a clean clone with an empty HOME took 41
+minutes on the 8-core machine while a layout and two syntheses ran beside it.
 
 | Target | What it does |
 | --- | --- |
@@ -146,6 +147,9 @@ of its own.
 | `make formal` | every task of every `dv/formal/*.sby`; an unfinished or undecided proof fails |
 | `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
 | `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy proof |
+| `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` |
+| `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
+| `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
 only appends. A new row is pending and becomes active once its unit's own
@@ -186,22 +190,27 @@ specification.
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle (0.458 before reads could pass held writes) | `make test` (`csr_mixed`) |
-| Start-up from reset as master, 64 echo and 32 NEXT taps, 400,000 symbols, reset values: cancellation (model / twin) | short 30.7 to 32.5 / 42.0 to 43.0 dB at 400 MBd and 31.2 to 32.2 / 41.8 to 42.7 at 200; mid 35.6 to 36.4 / 41.2 to 41.9 and 33.2 to 34.7 / 41.6 to 42.1; long 35.2 to 36.2 / 36.1 to 37.7 and 37.6 to 39.4 / 39.4 to 40.9 (target 45 dB) | `make test` (`model_startup`, failing) |
-| The same start-ups: slicer SNR (model / twin / MMSE bound) and symbol errors | short 36.2 to 36.8 / 36.5 to 37.3 / 37.6 to 38.5 dB; mid 33.2 to 35.4 / 33.2 to 35.5 / 34.6 to 36.7 dB; long 26.9 to 32.8 / 26.8 to 32.8 / 28.4 to 34.1 dB; no symbol errors except long 400 MBd (symbol error rate 0.012 to 0.043); every case reaches TRACK with every check passed | `make test` (`model_startup`, failing) |
-| Start-up on the mid cable at 64 echo and 32 NEXT taps, quarter-length phases, reset step table | cancellation 21.4 dB (twin 22.4 dB), TRACK SNR 23.6 dB against 23.5 dB for the float twin | `make test` (`model_twin`) |
+| Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / twin) | short 46.8 to 48.4 / 47.1 to 48.1 dB at 400 MBd and 46.6 to 47.9 / 47.2 to 47.6 at 200; mid 49.4 to 51.2 / 51.1 to 51.9 and 49.6 to 50.3 / 50.2 to 51.3; long 200 MBd 51.5 to 53.0 / 52.0 to 53.3; long 400 MBd fails (target 45 dB) | `make test` (`model_startup`, failing on long 400 MBd) |
+| The same start-ups: slicer SNR (model / twin / MMSE bound) | short 36.5 to 37.3 / 36.6 to 37.4 / 37.3 to 38.2 dB; mid 32.8 to 35.2 / 32.8 to 35.2 / 33.8 to 36.0 dB; long 200 MBd 30.8 to 31.7 / 30.9 to 31.7 / 31.7 to 32.5 dB, no symbol errors in the last 4,000 decisions; long 400 MBd 0.46 to 0.94 of the decisions wrong in the model and the twin | `make test` (`model_startup`, failing on long 400 MBd) |
+| Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair (model / twin / least-squares bound) | short 40.2 to 41.1 / 40.6 to 41.9 / 49.6 to 50.4 dB at 400 MBd and 39.5 to 40.5 / 40.6 to 41.6 / 49.3 to 50.0 at 200; mid 42.4 to 43.9 / 44.0 to 45.2 / 53.8 to 54.5 and 42.3 to 43.3 / 43.2 to 44.2 / 52.7 to 53.5; long 200 MBd 43.9 to 45.5 / 44.9 to 45.7 / 55.1 to 55.9; long 400 MBd 24.4 to 26.2 with the eye never opened (target 45 dB) | `make startup-acceptance` (failing) |
+| The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 36.1 to 37.0 / 36.1 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 32.5 to 34.8 / 32.6 to 35.0 / 33.7 to 36.0 dB, 1 to 33 errors; long 200 MBd 30.6 to 31.3 / 30.6 to 31.4 / 31.7 to 32.4 dB, 219 to 694 errors; every case in TRACK at symbol 180,744 | `make startup-acceptance` (failing) |
+| Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 beats after lock | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
 | Long run at 100 ppm with raised noise and a changing offset | phase within 2 codes, 15 to 21 symbol errors per 32,768 beats from the noise, not growing | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-COVERAGE_ROWS
-| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,246 beats after the swap, TRACK again 348,572 beats after it, MSE 0.037 to 0.044 (the good set 0.042 to 0.047), one `retrain_req` | `make test` (`top_bad_set_retrain`) |
+| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,159 of 1,164 lines, 634 of 636 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,208 of 1,213 lines, 662 of 664 branches | `make COVERAGE=1 test`, `make coverage` |
+| Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 28 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
+| Module ports toggled on every bit both ways | DFE 902 of 916, THP 905 of 934; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
+| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,202 beats after the swap, TRACK again 184,688 beats after it, MSE 0.046 to 0.058 after the retrain (the good set 0.038 to 0.043) | `make test` (`top_bad_set_retrain`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
-SYNTH_FFE_ROW
-| sec_ffe at 8 taps and 3 precursors, worst setup slack | +365.5 ps, 109,026 cells, 13,527 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
-| sec_slicer at full size, worst setup slack | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
+| sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
+| sec_ffe at 8 taps and 3 precursors, worst setup slack, measured before the dithered step | +365.5 ps, 109,026 cells, 13,527 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
+| sec_slicer at full size (DFE build), worst setup slack, measured before the dithered DFE step | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
-| sec_adapt at full size, worst setup slack | +782.1 ps, 273,189 cells, 33,022 um2 | `make synth UNIT=sec_adapt` |
+| sec_adapt at full size, worst setup slack | +673.8 ps, 290,400 cells, 34,720 um2 | `make synth UNIT=sec_adapt` |
 | sec_train (DFE build), worst setup slack | +313.5 ps, 40,507 cells, 4,708 um2 | `make synth UNIT=sec_train` |
 | sec_timing, worst setup slack | +897.1 ps, 8,845 cells, 1,072 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,509.6 ps, 39,422 cells | `make synth UNIT=sec_diag` |
@@ -232,7 +241,6 @@ net routed and no router DRC violation.
 | sec_slicer_modulo | 11,141 | 1,256 | 55 % | +277.3 / +1,188.7 ps | +61.6 / +35.9 ps |
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
-LAYOUT_EXTRA
 The sec_timing and sec_slicer_modulo layouts ran before this release's
 changes to those two modules (the lock rule, and PAM2 decisions without a fold
 beside the training feedback filter) and have not been rerun. sec_diag,
@@ -319,8 +327,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   laid out instead). sec_csr, sec_fext_victim, sec_ffe_pair and the DFE
   build's sec_txhist are set up in `syn/pnr.mk` but have not been run. The
   gate-level top-level test on the synthesized netlist has not been run.
-- The synthesis rows of sec_thp and of both whole-block builds were measured
-  before this release's RTL changes and have not been rerun.
+- The synthesis rows of sec_thp, of sec_slicer in the DFE build, of the
+  reduced sec_ffe and of both whole-block builds were measured before this
+  release's RTL changes and have not been rerun. The sec_csr row predates the
+  two gates that hold its response at OKAY between answers.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
