@@ -241,10 +241,12 @@ net routed and no router DRC violation.
 | sec_slicer_modulo | 11,141 | 1,256 | 55 % | +277.3 / +1,188.7 ps | +61.6 / +35.9 ps |
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
+| sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,578.7 ps | +35.9 / +35.2 ps |
 The sec_timing and sec_slicer_modulo layouts ran before this release's
 changes to those two modules (the lock rule, and PAM2 decisions without a fold
 beside the training feedback filter) and have not been rerun. sec_diag,
-sec_ingress and sec_slicer_lane have not changed since their layouts.
+sec_ingress, sec_slicer_lane and sec_cancel_chain have not changed since their
+layouts.
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
@@ -324,8 +326,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   sec_adapt (57,200 cells), sec_train (40,985, whose four pair monitors have
   no size parameter), sec_txhist in the THP build (133,082, sized by the
   alignment span) and sec_fext (45,958 even at 3 taps, so its victim unit is
-  laid out instead). sec_csr, sec_fext_victim, sec_ffe_pair and the DFE
-  build's sec_txhist are set up in `syn/pnr.mk` but have not been run. The
+  laid out instead). sec_csr, sec_thp (the precoder loop), sec_fext_victim,
+  sec_ffe_pair and the DFE build's sec_txhist are set up in `syn/pnr.mk` but
+  their layouts have not been run to the end. The
   gate-level top-level test on the synthesized netlist has not been run.
 - The synthesis rows of sec_thp, of sec_slicer in the DFE build, of the
   reduced sec_ffe and of both whole-block builds were measured before this
