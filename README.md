@@ -111,14 +111,17 @@ top-level run writes a trace that `python3 -m dv.model.check` replays
 through the reference model in `dv/model`, which also carries a
 floating-point twin that adapts with the same structure. A second
 testbench joins two ports, one master and one slave, through one cable.
-SymbiYosys proves the diagnostics source's ready window, beat order and
-progress (`dv/formal`). The test plan is `doc/test_plan.rst`.
+SymbiYosys proves the diagnostics source, the saturating adders, the command
+unit's timing, the management transport's order and drain, and the swap of a
+small canceller chain (`dv/formal`, depths under Measured results). The test
+plan is `doc/test_plan.rst`.
 
 The top-level tests whose names end in `_full` run at full size. The others,
-the linked ports and the model's start-up acceptance (`model_startup`) run at
-64 echo and 32 NEXT taps, on cable responses cut to that span where a test
-needs the line cancelled completely, because full size adds run time and
-nothing else to what they check.
+the linked ports and the model's reduced start-up (`model_startup`) run at 64
+echo and 32 NEXT taps, on cable responses cut to that span where a test needs
+the line cancelled completely, because full size adds run time and nothing
+else to what they check. The start-up targets themselves are measured at full
+size by `make startup-acceptance`, outside CI.
 
 ## Running
 
