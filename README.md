@@ -203,10 +203,10 @@ specification.
 | Long run at 100 ppm with raised noise and a changing offset | phase within 2 codes, 15 to 21 symbol errors per 32,768 beats from the noise, not growing | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,159 of 1,164 lines, 634 of 636 branches | `make COVERAGE=1 test`, `make coverage` |
-| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,208 of 1,213 lines, 662 of 664 branches | `make COVERAGE=1 test`, `make coverage` |
-| Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 28 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
-| Module ports toggled on every bit both ways | DFE 902 of 916, THP 905 of 934; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,164 of 1,164 lines, 634 of 636 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,213 of 1,213 lines, 662 of 664 branches | `make COVERAGE=1 test`, `make coverage` |
+| Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 29 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
+| Module ports toggled on every bit both ways | DFE 904 of 916, THP 909 of 934; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,202 beats after the swap, TRACK again 184,688 beats after it, MSE 0.046 to 0.058 after the retrain (the good set 0.038 to 0.043) | `make test` (`top_bad_set_retrain`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
