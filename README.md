@@ -245,6 +245,8 @@ net routed and no router DRC violation.
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,578.7 ps | +35.9 / +35.2 ps |
+| sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,949 | 2,881 | 51 % | +441.5 / +1,256.5 ps | +21.4 / +32.7 ps |
+
 The sec_timing and sec_slicer_modulo layouts ran before this release's
 changes to those two modules (the lock rule, and PAM2 decisions without a fold
 beside the training feedback filter) and have not been rerun. sec_diag,
