@@ -12,8 +12,8 @@ from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
 from .timing import eye_open, TimingLoop, detector
 from .regs import REG_FFE_INIT, REG_FILT_CFG, SLVERR
-from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, INIT, MSE_STATES, QUIET, STEP_ROW, STEP_STOP,
-                        CANCEL, TRACK, Controls, Sequencer)
+from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, EXCHANGE, IDLE, INIT, LOOP_STATES, MSE_STATES,
+                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer)
 
 GUARD = sec("GUARD_W")
 LIVE_W = sec("LIVE_W")
@@ -42,13 +42,15 @@ LAT_CYCLES = sec("LAT_CYCLES")
 TIMING_PAIRS_READ = sec("TIMING_PAIRS_READ")
 TIMING_UPDATE = sec("TIMING_UPDATE")
 STEP_P = {"echo": sec("STEP_P_CANCEL"), "next": sec("STEP_P_CANCEL"), "fext": sec("STEP_P_FB"),
-          "dfe": sec("STEP_P_FB"), "ffe": sec("STEP_P_FFE")}
+          "dfe": sec("STEP_P_FB"), "tfb": sec("STEP_P_FB"), "ffe": sec("STEP_P_FFE")}
 STEP_P_THP = dict(STEP_P, echo=sec("STEP_P_THP"), next=sec("STEP_P_THP"))
 THP_TAPS = sec("THP_TAPS")
 TXDAC_LAT = sec("TXDAC_LAT")
 OVERFLOW_BIT = {"echo": "OVF_CANCEL", "next": "OVF_CANCEL", "fext": "OVF_FEXT", "ffe": "OVF_FFE",
-                "dfe": "OVF_SLICER"}
+                "dfe": "OVF_SLICER", "tfb": "OVF_THP"}
 RECEIVE_NAMES = ("echo", "next", "fext", "ffe", "dfe")
+# PAM2 level of the training feedback regressor
+TFB_LEVEL = 9
 
 # path 3p + s: victim p and aggressor q
 PATH_VICTIM = np.repeat(np.arange(PAIRS), 3)
@@ -76,6 +78,11 @@ def sign(values):
     return np.where(np.asarray(values) >= 0, 1, -1)
 
 
+def training_level(unfolded):
+    """b(n): +9 for an unfolded decision at or above 0, -9 below."""
+    return np.where(np.asarray(unfolded) >= 0, TFB_LEVEL, -TFB_LEVEL)
+
+
 class LiveBank:
     """Live coefficients with their guard bits, tap-major (taps, rows)."""
 
@@ -88,6 +95,10 @@ class LiveBank:
             shape = (filt.taps(build), filt.rows)
             self.values[name] = np.zeros(shape, dtype=np.int64)
             self.known[name] = np.zeros(shape, dtype=bool)
+        if build.thp:
+            shape = (FILTER_BY_NAME["tfb"].taps(build), PAIRS)
+            self.values["tfb"] = np.zeros(shape, dtype=np.int64)
+            self.known["tfb"] = np.zeros(shape, dtype=bool)
 
     def word(self, name, row, tap):
         if not self.known[name][tap, row]:
@@ -151,7 +162,7 @@ class SegmentEngine:
         self.regs = run.regs
         self.live = run.live
         self.data = data
-        self.seq = Sequencer(build.flush)
+        self.seq = Sequencer(build.flush, thp=bool(build.thp))
         self.pre = build.ffe_pre
         self.start = data.start
         self.stop = data.stop
@@ -178,6 +189,7 @@ class SegmentEngine:
 
         # per-beat and per-output arrays, each with a front pad of zeros
         taps = {name: FILTER_BY_NAME[name].taps(build) for name in RECEIVE_NAMES}
+        taps["tfb"] = FILTER_BY_NAME["tfb"].taps(build)
         self.taps = taps
         self.pad = pad = max(taps["echo"], taps["next"]) + 2 * (1 << sec("ALIGN_W")) + 2 * taps["ffe"] + 64
         total = count + pad + max(taps.values()) + 64
@@ -199,6 +211,10 @@ class SegmentEngine:
         self.dfe_tail = np.zeros((total, PAIRS), dtype=np.int64)
         self.fext_tail = np.zeros((total, PAIRS), dtype=np.int64)
         self.feedback_bad = np.zeros(total, dtype=bool)
+        # THP build: training feedback terms, subtracted from PAM2 decisions only
+        self.training_partial = np.zeros((total, PAIRS), dtype=np.int64)
+        self.training_tail = np.zeros((total, PAIRS), dtype=np.int64)
+        self.training_bad = np.zeros(total, dtype=bool)
         self.partial = np.zeros((total, PAIRS), dtype=np.int64)
         self.hat = np.zeros((total, PAIRS), dtype=np.int64)
         self.hat_ok = np.ones(total, dtype=bool)
@@ -242,6 +258,11 @@ class SegmentEngine:
         self.events = {}
         self.overflows = {}
         self.samples = {}
+
+        # THP build: STATUS.PRECODER_ARMED, an ARM accepted in this cycle, the previous cycle's state
+        self.precoder_armed = False
+        self.arm_next = False
+        self.state_before = None
 
         self.timing = TimingLoop()
         self.loop_started = False
@@ -407,7 +428,7 @@ class SegmentEngine:
             self._init_writes(cycle)
             note(f"INIT write of the INIT entered in cycle {self.init_entries[-1]}")
         source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
-        if seq.state in (EQUALIZE, TRACK) and not self.controls.ctrl("MASTER") and \
+        if seq.state in LOOP_STATES and not self.controls.ctrl("MASTER") and \
                 self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_started):
             if source:
                 kept = {}
@@ -436,14 +457,50 @@ class SegmentEngine:
         self._timing_step(cycle)
         leak_shift = self.leak_before
         self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        state = seq.state
+        seq.armed = self.precoder_armed and bool(self.controls.field(sec("REG_LINK"), 0, 1))
         events = seq.advance(cycle, index >= 0, self.controls, halt, start, self.pending(cycle), rate_changed,
                              leak_shift)
         for name, when in events:
             self.events.setdefault(when, []).append(sec("IRQ_" + name))
+        self._link_end_of_cycle(cycle, state)
         if seq.init_entry is not None:
             self.init_at = seq.init_entry
             self.init_entries.append(seq.init_entry)
             self.run.precoder_init(self.data.number, seq.init_entry)
+
+    # exchange and the armed precoder swap (THP build)
+
+    def _link_end_of_cycle(self, cycle, state):
+        """PRECODER_ARMED and LINK.PARTNER_ARMED at the end of a cycle that showed state."""
+        self.state_before = state
+        if state in (INIT, IDLE):
+            self.precoder_armed = False
+        if state == INIT:
+            # a LINK write that takes effect in an INIT cycle is lost as well
+            link = sec("REG_LINK")
+            self.controls.words[link] = self.controls.words.get(link, 0) & ~1
+            self.regs.words[link] &= ~1
+        if self.seq.exchange_pass:
+            self.precoder_armed = False
+            self._armed_swap_start(cycle)
+        if self.arm_next:
+            self.precoder_armed = True
+            self.arm_next = False
+
+    def _armed_swap_start(self, cycle):
+        """The armed swap starts at S = L + 1, the first beat of TRACK, with cycle = T0(L)."""
+        run = self.run
+        number = self.data.number
+        segment = run.schedule.segments[number]
+        tx_start = int(np.searchsorted(segment.tx_beats, cycle + 1, side="left"))
+        end = NEVER
+        if tx_start < len(segment.tx_beats):
+            end = int(segment.tx_beats[tx_start]) + TXDAC_LAT
+        run.precoder_swap(number, cycle, tx_start)
+        self.swap = dict(write=cycle, switch=NEVER, end=end, new={}, precoder=True, shadow_known={})
+        run.swaps.append(dict(segment=number, write=cycle, swap_class=sec("SWAP_TX"), i0=None, start=tx_start,
+                              switch=None, end=end))
 
     # timing loop
 
@@ -473,7 +530,7 @@ class SegmentEngine:
     def _timing_step(self, cycle):
         controls = self.controls
         master = controls.ctrl("MASTER")
-        running = not master and self.seq.state in (EQUALIZE, TRACK)
+        running = not master and self.seq.state in LOOP_STATES
         z = None
         present = False
         open_eye = True
@@ -485,7 +542,8 @@ class SegmentEngine:
                 self.timing_known = False
             else:
                 present = True
-                z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2], self.seq.state == EQUALIZE)
+                z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2],
+                             self.seq.state in PAM2_STATES)
                 open_eye = eye_open(pairs, now[1], now[0], before[1], before[0])
                 # in EQUALIZE a decision sliced on PAM16, before the state changed, has a closed eye
                 if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre]:
@@ -527,7 +585,7 @@ class SegmentEngine:
                 if names:
                     self.live.forget(names)
         if self.init_at is not None and self.stop + 1 <= self.init_at + INIT_WRITE + GROUPS - 1:
-            self.live.forget(RECEIVE_NAMES)
+            self.live.forget(RECEIVE_NAMES + ("tfb",))
         self.landings = {}
 
     # management side
@@ -553,12 +611,16 @@ class SegmentEngine:
         regs.init_due = self.seq.restart_waiting is not None or (
             self.seq.first_cycle and bool(regs.words[sec("REG_CTRL")] >> sec("CTRL_AUTO_START") & 1))
         regs.capture_in_flight = "CAPTURE" in self.commands.values()
+        regs.precoder_armed = self.precoder_armed
+        regs.exchange = self.seq.state == EXCHANGE
         response, command = regs.write(address, data & 0xFFFFFFFF, byteenable)
         run.write_results[cycle] = response
         if command:
             name, swap_class = command
             if name == "SWAP":
                 self._swap_start(cycle, swap_class)
+            elif name == "ARM":
+                self.arm_next = True
             else:
                 self.commands[cycle + 3] = name
         elif address in regs.by_address and address != sec("REG_CMD"):
@@ -666,6 +728,9 @@ class SegmentEngine:
             if where is not None and where[0] == "thp":
                 self._sample_precoder(values, base, offset, where)
                 return
+            if where is not None and where[0] == "tfb":
+                values.add(None if base != sec("LIVE_BASE") else self._word_or_none("tfb", where))
+                return
             if where is None or where[0] not in RECEIVE_NAMES:
                 values.add(None)
                 return
@@ -687,6 +752,8 @@ class SegmentEngine:
         regs.capture_busy = self.capture_busy(cycle)
         regs.frozen = self.frozen(cycle)
         regs.train_state = self.seq.state
+        regs.precoder_armed = self.precoder_armed
+        regs.set_ready = bool(self.build.thp) and self.state_before in (EXCHANGE, TRACK)
         if self.timing_known:
             regs.phase_code = self.timing.code
             regs.lock = self.timing.lock
@@ -701,6 +768,11 @@ class SegmentEngine:
         regs.mse = self.seq.mse
         regs.snr_mse = self.mse_shown[0]
         values.add(regs.read(address)[0])
+
+    def _word_or_none(self, name, where):
+        _, row, tap = where
+        value = self.live.word(name, row, tap)
+        return None if value is None else value & 0xFFFFFFFF
 
     # initialization and the first precursor hold
 
@@ -719,6 +791,10 @@ class SegmentEngine:
             self.live.known["dfe"][...] = True
             self._changed("ffe")
             self._changed("dfe")
+            if self.build.thp:
+                self.live.values["tfb"][...] = 0
+                self.live.known["tfb"][...] = True
+                self._changed("tfb")
         for name in ("echo", "next", "fext"):
             self.live.values[name][group::GROUPS] = 0
             self.live.known[name][group::GROUPS] = True
@@ -840,6 +916,8 @@ class SegmentEngine:
                 if k <= dfe.shape[0]:
                     total += dfe[k - 1] * self.hat[pad + n - k]
                     known &= bool(self.hat_ok[pad + n - k])
+        if taps_dfe and self.build.thp:
+            self._training_short(n, taps_dfe)
         if lags_fext:
             fext, fext_known = self._taps("fext", uniform=n)
             known &= fext_known
@@ -851,6 +929,19 @@ class SegmentEngine:
         self.partial[pad + n] -= total
         if not known:
             self.feedback_bad[pad + n] = True
+
+    def _training_short(self, n, taps):
+        """Training feedback taps 1 to 4, in the cycles of the DFE build's taps."""
+        pad = self.pad
+        values, known = self._taps("tfb", uniform=n)
+        total = np.zeros(PAIRS, dtype=np.int64)
+        for k in taps:
+            if k <= values.shape[0]:
+                total += values[k - 1] * training_level(self.hat[pad + n - k])
+                known &= bool(self.hat_ok[pad + n - k])
+        self.training_partial[pad + n] += total
+        if not known:
+            self.training_bad[pad + n] = True
 
     def _short_far(self, b, cycle):
         if b - self.pre >= 0:
@@ -869,9 +960,13 @@ class SegmentEngine:
         if n < 0 or n >= self.decisions:
             return
         pad = self.pad
-        pam2 = self.seq.state == EQUALIZE
+        pam2 = self.seq.state in PAM2_STATES
         self.pam2[pad + n] = pam2
         z = self.y[n] + self.partial[pad + n] - self.dfe_tail[pad + n] - self.fext_tail[pad + n]
+        training_bad = False
+        if self.build.thp and pam2:
+            z -= self.training_partial[pad + n] + self.training_tail[pad + n]
+            training_bad = bool(self.training_bad[pad + n])
         if self.build.thp:
             index, soft, error, unfolded, _ = slice_modulo(z, pam2)
         else:
@@ -880,7 +975,7 @@ class SegmentEngine:
         self.index[n] = index
         self.soft[n] = soft
         self.z[n] = z
-        known = not (self.y_bad[pad + n] or self.feedback_bad[pad + n])
+        known = not (self.y_bad[pad + n] or self.feedback_bad[pad + n] or training_bad)
         self.known[n] = known
         data = self.data
         forced = n < data.flush_from or data.undefined[n] or not known
@@ -906,9 +1001,12 @@ class SegmentEngine:
 
     def _dfe_tail(self, b, cycle):
         d = b - self.pre
-        if d < 0 or self.build.thp:
+        if d < 0:
             return
         pad = self.pad
+        if self.build.thp:
+            self._training_tail(d)
+            return
         taps, known = self._taps("dfe", base=d + 1)
         if taps.shape[0] < TABLE_TAPS + 1:
             return
@@ -916,6 +1014,18 @@ class SegmentEngine:
         self.dfe_tail[first:first + taps.shape[0] - TABLE_TAPS] += taps[TABLE_TAPS:] * self.hat[pad + d]
         if not (known and self.hat_ok[pad + d]):
             self.feedback_bad[first:first + taps.shape[0] - TABLE_TAPS] = True
+
+    def _training_tail(self, d):
+        """Training feedback taps from 5 on, a transposed chain fed with b(d)."""
+        pad = self.pad
+        taps, known = self._taps("tfb")
+        if taps.shape[0] < TABLE_TAPS + 1:
+            return
+        first = pad + d + TABLE_TAPS + 1
+        span = taps.shape[0] - TABLE_TAPS
+        self.training_tail[first:first + span] += taps[TABLE_TAPS:] * training_level(self.hat[pad + d])
+        if not (known and self.hat_ok[pad + d]):
+            self.training_bad[first:first + span] = True
 
     def _fext_chain(self, b, cycle):
         d = b - self.pre - CHAIN_LAG
@@ -966,6 +1076,15 @@ class SegmentEngine:
             ok = error_ok and bool(self.hat_ok[pad + m - taps:pad + m].all())
             rho = self._dither("dfe", PAIRS, shift)
             self._update(cycle + 1, "dfe", slice(None), direction * dither.step(regressors, shift, STEP_P["dfe"], rho),
+                         ok)
+
+        shift = self.shift("dfe")
+        if shift != STEP_STOP and self.build.thp and seq.state == EQUALIZE:
+            taps = self.taps["tfb"]
+            regressors = training_level(self.hat[pad + m - taps:pad + m][::-1])
+            ok = error_ok and bool(self.hat_ok[pad + m - taps:pad + m].all())
+            rho = self._dither("tfb", PAIRS, shift)
+            self._update(cycle + 1, "tfb", slice(None), direction * dither.step(regressors, shift, STEP_P["tfb"], rho),
                          ok)
 
         shift = self.shift("fext")
@@ -1059,7 +1178,7 @@ class SegmentEngine:
                 self._overflow(name, landing)
             self._changed(name)
         apply.names = (name,)
-        apply.label = f"{name} update decided in cycle {landing - (1 if name in ('ffe', 'dfe') else GROUP_LAND)}"
+        apply.label = f"{name} update decided in cycle {landing - (1 if name in ('ffe', 'dfe', 'tfb') else GROUP_LAND)}"
         self._land(landing, UPDATE, apply)
 
     def _divergence(self, b, cycle):

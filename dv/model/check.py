@@ -84,10 +84,11 @@ def datapath_config(regs):
 
 # read-back fields whose value the model follows cycle by cycle
 STATUS_MASK = ((1 << sec("STATE_W")) - 1) << sec("STAT_STATE_LSB") | 1 << sec("STAT_SWAP_PENDING") \
-    | 1 << sec("STAT_INIT_BUSY") | 1 << sec("STAT_CAPTURE_BUSY") | 1 << sec("STAT_LOCK") | 1 << sec("STAT_FROZEN")
+    | 1 << sec("STAT_INIT_BUSY") | 1 << sec("STAT_CAPTURE_BUSY") | 1 << sec("STAT_LOCK") | 1 << sec("STAT_FROZEN") \
+    | 1 << sec("STAT_SET_READY") | 1 << sec("STAT_PRECODER_ARMED")
 IRQ_FIXED = 1 << sec("IRQ_SWAP_DONE") | 1 << sec("IRQ_TRAIN_FAIL") | 1 << sec("IRQ_DIVERGE") \
     | 1 << sec("IRQ_TRAIN_DONE") | 1 << sec("IRQ_CAPTURE_DONE") | 1 << sec("IRQ_LOCK_LOST") \
-    | 1 << sec("IRQ_OVF_TIMING")
+    | 1 << sec("IRQ_OVF_TIMING") | 1 << sec("IRQ_SET_READY")
 
 
 def compared_mask(address):

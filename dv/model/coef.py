@@ -18,6 +18,8 @@ class Filter:
     stride: int
     rows: int
     receive: bool
+    # no shadow bank: the shadow window leaves these offsets unmapped
+    live_only: bool = False
 
     def taps(self, build):
         return {
@@ -27,12 +29,13 @@ class Filter:
             "ffe": build.ffe_taps,
             "dfe": build.dfe_taps,
             "thp": build.thp_taps,
+            "tfb": build.thp_taps,
         }[self.name]
 
     def present(self, build):
         if self.name == "dfe":
             return not build.thp
-        if self.name == "thp":
+        if self.name in ("thp", "tfb"):
             return bool(build.thp)
         return True
 
@@ -44,17 +47,18 @@ FILTERS = (
     Filter("ffe", sec("OFS_FFE"), sec("FFE_TAPS"), PAIRS, True),
     Filter("dfe", sec("OFS_DFE"), sec("DFE_TAPS"), PAIRS, True),
     Filter("thp", sec("OFS_THP"), sec("THP_TAPS"), PAIRS, False),
+    Filter("tfb", sec("OFS_TRAINING"), sec("THP_TAPS"), PAIRS, False, live_only=True),
 )
 FILTER_BY_NAME = {f.name: f for f in FILTERS}
 RECEIVE = tuple(f.name for f in FILTERS if f.receive)
 
 
-def decode(build, offset):
+def decode(build, offset, shadow=False):
     """Window offset to (filter name, row, tap), or None where unmapped."""
     for filt in FILTERS:
         if filt.offset <= offset < filt.offset + filt.rows * filt.stride:
             row, tap = divmod(offset - filt.offset, filt.stride)
-            if filt.present(build) and tap < filt.taps(build):
+            if filt.present(build) and tap < filt.taps(build) and not (shadow and filt.live_only):
                 return filt.name, row, tap
             return None
     return None
@@ -76,8 +80,9 @@ def lane_mask(byteenable):
 class Bank:
     """One bank of every filter, 18-bit values, with a known flag per word."""
 
-    def __init__(self, build):
+    def __init__(self, build, shadow=False):
         self.build = build
+        self.shadow = shadow
         self.values = {}
         self.known = {}
         for filt in FILTERS:
@@ -86,14 +91,14 @@ class Bank:
             self.known[filt.name] = np.zeros(shape, dtype=bool)
 
     def read(self, offset):
-        where = decode(self.build, offset)
+        where = decode(self.build, offset, self.shadow)
         if where is None:
             return None
         name, row, tap = where
         return int(self.values[name][row, tap])
 
     def write(self, offset, data, byteenable):
-        where = decode(self.build, offset)
+        where = decode(self.build, offset, self.shadow)
         if where is None:
             return False
         name, row, tap = where

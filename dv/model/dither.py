@@ -15,8 +15,10 @@ NEXT_BASE = ECHO_BASE + PAIRS
 FEXT_BASE = NEXT_BASE + PATHS
 FFE_BASE = FEXT_BASE + PATHS
 DFE_BASE = FFE_BASE + PAIRS
-WORDS = DFE_BASE + PAIRS
-BASE = {"echo": ECHO_BASE, "next": NEXT_BASE, "fext": FEXT_BASE, "ffe": FFE_BASE, "dfe": DFE_BASE}
+TFB_BASE = DFE_BASE + PAIRS
+WORDS = TFB_BASE + PAIRS
+BASE = {"echo": ECHO_BASE, "next": NEXT_BASE, "fext": FEXT_BASE, "ffe": FFE_BASE, "dfe": DFE_BASE,
+        "tfb": TFB_BASE}
 
 
 def lfsr_step(word):

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .coef import Bank
+from .coef import Bank, decode
 from .params import PAIRS, Build, sec
 from .sequencer import GEAR_LEN_ADDRESSES, mse_code, snr_code, step_address
 
@@ -184,7 +184,7 @@ class RegisterFile:
         for item in self.fields:
             self.by_address.setdefault(item.address, []).append(item)
         self.live = Bank(self.build)
-        self.shadow = Bank(self.build)
+        self.shadow = Bank(self.build, shadow=True)
         self.reset()
 
     def reset(self):
@@ -200,6 +200,10 @@ class RegisterFile:
         self.init_due = False
         self.capture_in_flight = False
         self.frozen = False
+        # THP build: an armed precoder swap, and the set frozen and readable
+        self.precoder_armed = False
+        self.set_ready = False
+        self.exchange = False
         self.train_state = 0
         self.mse = [0] * PAIRS
         # MSE_p two cycles back, which SNR_p shows; None in the first cycle after reset
@@ -233,6 +237,8 @@ class RegisterFile:
                 word |= self.capture_busy << sec("STAT_CAPTURE_BUSY")
                 word |= self.frozen << sec("STAT_FROZEN")
                 word |= self.lock << sec("STAT_LOCK")
+                word |= self.set_ready << sec("STAT_SET_READY")
+                word |= self.precoder_armed << sec("STAT_PRECODER_ARMED")
                 word |= self.train_state << sec("STAT_STATE_LSB")
             elif address == sec("REG_PHASE"):
                 word = self.phase_code
@@ -257,6 +263,8 @@ class RegisterFile:
             offset = address - SHADOW_BASE
             if self.swap_pending or self.shadow.read(offset) is None:
                 return SLVERR, None
+            if self.precoder_armed and decode(self.build, offset, shadow=True)[0] == "thp":
+                return SLVERR, None
             self.shadow.write(offset, data, byteenable)
             return OKAY, None
         items = self.by_address.get(address)
@@ -277,7 +285,7 @@ class RegisterFile:
         return OKAY, None
 
     def _command(self, data, mask):
-        bits = {name: data >> sec("CMD_" + name) & 1 for name in ("START", "HALT", "SWAP", "CAPTURE")}
+        bits = {name: data >> sec("CMD_" + name) & 1 for name in ("START", "HALT", "SWAP", "CAPTURE", "ARM")}
         swap_class = data >> sec("CMD_CLASS_LSB") & 3
         if sum(bits.values()) > 1:
             return SLVERR, None
@@ -286,6 +294,11 @@ class RegisterFile:
         if bits["SWAP"] and (swap_class == 0 or self.swap_pending or init_busy or self.init_due or capture_busy):
             return SLVERR, None
         if bits["CAPTURE"] and (self.swap_pending or capture_busy):
+            return SLVERR, None
+        if bits["SWAP"] and self.precoder_armed:
+            return SLVERR, None
+        if bits["ARM"] and (not self.build.thp or not self.exchange or self.swap_pending or init_busy
+                            or self.init_due):
             return SLVERR, None
         acted = {name: value and bool(mask >> sec("CMD_" + name) & 1) for name, value in bits.items()}
         if acted["SWAP"] and mask >> sec("CMD_CLASS_LSB") & 3 != 3:

@@ -89,11 +89,14 @@ def slice_value(z, pam2=False):
 def slice_modulo(z, pam2=False):
     """THP build: index, soft value, error, unfolded decision u and overflow for slicer values z (Q16.14).
 
-    z is folded into -16 to 16 by the modulo count k, which saturates at -2 and 2."""
+    z is folded into -16 to 16 by the modulo count k, which saturates at -2 and 2.
+    A PAM2 decision is not folded (k = 0), because the partner does not precode it."""
     z = as_int(z)
     limit = sec("FOLD_COUNT_MAX")
     fold = sec("FOLD_SHIFT")
     count = clip((z + (1 << (fold - 1))) >> fold, -limit, limit)
+    if pam2:
+        count = np.zeros_like(count)
     folded = z - (count << fold)
     index, soft, error, overflow = slice_value(folded, pam2)
     return index, soft, error, level(index) + 32 * count, overflow

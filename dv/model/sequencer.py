@@ -10,12 +10,17 @@ CANCEL = sec("ST_CANCEL")
 QUIET = sec("ST_QUIET")
 EQUALIZE = sec("ST_EQUALIZE")
 TRACK = sec("ST_TRACK")
-STATE_NAMES = {IDLE: "IDLE", INIT: "INIT", CANCEL: "CANCEL", QUIET: "QUIET", EQUALIZE: "EQUALIZE", TRACK: "TRACK"}
+EXCHANGE = sec("ST_EXCHANGE")
+STATE_NAMES = {IDLE: "IDLE", INIT: "INIT", CANCEL: "CANCEL", QUIET: "QUIET", EQUALIZE: "EQUALIZE", TRACK: "TRACK",
+               EXCHANGE: "EXCHANGE"}
 
 # step table rows and the states that adapt
 STEP_ROW = {CANCEL: 0, EQUALIZE: 1, TRACK: 2}
 ADAPTING = frozenset(STEP_ROW)
-MSE_STATES = frozenset((IDLE, EQUALIZE, TRACK))
+MSE_STATES = frozenset((IDLE, EQUALIZE, EXCHANGE, TRACK))
+# PAM2 decisions, the timing loop's gate and the first precursor hold
+PAM2_STATES = frozenset((EQUALIZE, EXCHANGE))
+LOOP_STATES = frozenset((EQUALIZE, EXCHANGE, TRACK))
 STEP_STOP = sec("STEP_STOP")
 CLASSES = ("echo", "next", "fext", "ffe", "dfe")
 CLASS_INDEX = {name: c for c, name in enumerate(CLASSES)}
@@ -92,8 +97,9 @@ class Sequencer:
     in it; state and gear are then the values shown in the next cycle.
     """
 
-    def __init__(self, flush):
+    def __init__(self, flush, thp=False):
         self.init_length = sec("INIT_BEATS") + flush
+        self.thp = thp
         self.reset()
 
     def reset(self):
@@ -114,6 +120,10 @@ class Sequencer:
         self.retrain_next = False
         self.event_next = None
         self.diverged = False
+        # THP build: both precoder swaps armed in this cycle, set by the owner,
+        # and the end of EXCHANGE into TRACK that starts our armed swap
+        self.armed = False
+        self.exchange_pass = False
 
     # monitors
 
@@ -165,6 +175,8 @@ class Sequencer:
             return max(1, controls.length("REG_CANCEL_LEN"))
         if self.state == EQUALIZE:
             return max(1, controls.length("REG_EQUALIZE_LEN"))
+        if self.state == EXCHANGE:
+            return max(1, controls.length("REG_EXCHANGE_LEN"))
         return None
 
     # state register
@@ -176,7 +188,8 @@ class Sequencer:
         if rate_changed and state != IDLE:
             kind = "rate"
         if phase_end and state == CANCEL and not self._cancel_passes(controls) or \
-                phase_end and state == EQUALIZE and not self._equalize_passes(controls):
+                phase_end and state == EQUALIZE and not self._equalize_passes(controls) or \
+                phase_end and state == EXCHANGE and not self.armed:
             kind = kind or "fail"
             bits.append("TRAIN_FAIL")
         if self.diverged:
@@ -191,6 +204,7 @@ class Sequencer:
         Returns a list of (event name, cycle it reads 1 in IRQ_STATUS).
         """
         events = []
+        self.exchange_pass = False
         self.retrain_next = False
         self.init_entry = None
         state = self.state
@@ -259,9 +273,13 @@ class Sequencer:
                 next_state = QUIET if controls.ctrl("MASTER") else EQUALIZE
             elif state == QUIET:
                 next_state = EQUALIZE if controls.ctrl("MASTER") else CANCEL
-            elif state == EQUALIZE:
+            elif state == EQUALIZE and self.thp:
+                next_state = EXCHANGE
+                events.append("SET_READY")
+            elif state == EQUALIZE or state == EXCHANGE:
                 next_state = TRACK
                 events.append("TRAIN_DONE")
+                self.exchange_pass = state == EXCHANGE
 
         if enter_init:
             next_state = INIT
