@@ -162,7 +162,8 @@ class SegmentEngine:
         self.regs = run.regs
         self.live = run.live
         self.data = data
-        self.seq = Sequencer(build.flush, thp=bool(build.thp))
+        self.seq = Sequencer(build.flush)
+        self.seq.thp = bool(build.thp)
         self.pre = build.ffe_pre
         self.start = data.start
         self.stop = data.stop

@@ -103,6 +103,10 @@ class ScalarAdapt:
         rows = {"echo": PAIRS, "next": 3 * PAIRS, "fext": 3 * PAIRS, "ffe": PAIRS, "dfe": PAIRS}
         self.taps = taps
         self.history = {name: History(taps[name], rows[name]) for name in taps}
+        # training feedback filter of the THP build, which has no shadow bank
+        self.training_taps = sec("THP_TAPS") if self.thp else 0
+        if self.thp:
+            self.history["tfb"] = History(self.training_taps, PAIRS)
 
         # register words by the cycle they take effect
         from .regs import RegisterFile
@@ -170,8 +174,9 @@ class ScalarAdapt:
         self.decisions = {}
         self.levels = {}
 
-        # dither words by updater index: echo p, NEXT 4 + path, FEXT 16 + path, FFE 28 + p, DFE 32 + p
-        self.rho = [(40503 * (i + 1)) % (1 << 20) for i in range(36)]
+        # dither words by updater index: echo p, NEXT 4 + path, FEXT 16 + path, FFE 28 + p, DFE 32 + p,
+        # training feedback 36 + p
+        self.rho = [(40503 * (i + 1)) % (1 << 20) for i in range(40)]
         self.ffe_rho = []
         self.dithered = {}
 
@@ -239,7 +244,7 @@ class ScalarAdapt:
 
     def tap(self, name, tap, row, cycle, output):
         for swap in self.swaps:
-            if swap["new"] is not None and output >= swap["switch"] and cycle < swap["end"]:
+            if swap["new"] is not None and name in swap["new"] and output >= swap["switch"] and cycle < swap["end"]:
                 value = swap["new"][name][tap][row]
                 if name == "ffe" and tap == self.pre - 1:
                     for when, held in swap["holds"]:
@@ -331,9 +336,10 @@ class ScalarAdapt:
         base = self.t0[n + pre]
         dfe_cycles = {1: base + 9, 2: base + 8, 3: base + 7, 4: base + 7}
         fext_cycles = {2: base + 8, 3: base + 7, 4: base + 7}
-        pam2 = self.state(base + 10) == sec("ST_EQUALIZE")
+        pam2 = self.state(base + 10) in (sec("ST_EQUALIZE"), sec("ST_EXCHANGE"))
         levels, softs, errors, indices = [], [], [], []
-        history = [self.decision(n - k)[0] for k in range(1, max(self.taps["dfe"], self.taps["fext"] + 1) + 1)]
+        depth = max(self.taps["dfe"], self.taps["fext"] + 1, self.training_taps)
+        history = [self.decision(n - k)[0] for k in range(1, depth + 1)]
         for p in range(PAIRS):
             total = 0
             for k in range(self.taps["ffe"]):
@@ -349,7 +355,12 @@ class ScalarAdapt:
                     cycle = fext_cycles.get(lag, self.cycle(n - lag + pre + 5) + 6)
                     z -= self.tap("fext", lag - 2, 3 * p + s, cycle, n) * history[lag - 1][q]
             fold = 0
-            if self.thp:
+            if self.thp and pam2:
+                # PAM2 on the training feedback filter, with b = +9 for u >= 0 and -9 below
+                for k in range(1, self.training_taps + 1):
+                    cycle = dfe_cycles.get(k, self.cycle(n - k + pre) + 11)
+                    z -= self.tap("tfb", k - 1, p, cycle, n) * (9 if history[k - 1][p] >= 0 else -9)
+            elif self.thp:
                 fold = min(max((z + (1 << 18)) >> 19, -2), 2)
                 z -= fold << 19
             if pam2:
@@ -412,7 +423,7 @@ class ScalarAdapt:
                 landings.setdefault(self.t0[j] + 8, []).append(("cancel", raw, res))
         for n in range(self.count - pre):
             taken = self.t0[n + pre] + 12
-            if self.state(taken) in (sec("ST_IDLE"), sec("ST_EQUALIZE"), sec("ST_TRACK")):
+            if self.state(taken) in (sec("ST_IDLE"), sec("ST_EQUALIZE"), sec("ST_EXCHANGE"), sec("ST_TRACK")):
                 squares = [e * e for e in self.decision(n)[2]]
                 landings.setdefault(taken + 3, []).append(("mse", squares, None))
         mse, raw, res = [0] * PAIRS, [0] * PAIRS, [0] * PAIRS
@@ -455,7 +466,8 @@ class ScalarAdapt:
             hold = self.word(sec("REG_FFE_HOLD"), t)
             source = hold >> 30 & 1
             started = self.started[bisect.bisect_right(self.started_cycles, t) - 1][1]
-            if state in (sec("ST_EQUALIZE"), sec("ST_TRACK")) and not master and hold >> 31 & 1 and \
+            if state in (sec("ST_EQUALIZE"), sec("ST_EXCHANGE"), sec("ST_TRACK")) and not master and \
+                    hold >> 31 & 1 and \
                     (not source or started):
                 if source:
                     events.append((t + 1, 2, lambda w: self._hold(w, None)))
@@ -498,6 +510,8 @@ class ScalarAdapt:
                 bank[tap] = [0] * len(bank[tap])
         self.history["ffe"].land(landing, ffe)
         self.history["dfe"].land(landing, dfe)
+        if self.thp:
+            self.history["tfb"].land(landing, dfe)
 
     def _hold(self, landing, value):
         self.holds += 1
@@ -573,6 +587,14 @@ class ScalarAdapt:
                 for p in range(PAIRS):
                     deltas[(k - 1, p)] = sgn(errors[p]) * step(past[p], shift, 20, rho[p])
             self._update(decide + 1, "dfe", deltas)
+        if shift != STOP and self.thp and self.state(decide) == sec("ST_EQUALIZE"):
+            deltas = {}
+            rho = self.use(36, PAIRS, shift, 20)
+            for k in range(1, self.training_taps + 1):
+                past = self.decision(m - k)[0]
+                for p in range(PAIRS):
+                    deltas[(k - 1, p)] = sgn(errors[p]) * step(9 if past[p] >= 0 else -9, shift, 20, rho[p])
+            self._update(decide + 1, "tfb", deltas)
         shift = self.shift("fext", decide)
         if shift != STOP:
             deltas = {}

@@ -945,13 +945,13 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
         _, softs, _, indices = reference.decision(n)
         if engine.index[n].tolist() != indices or engine.soft[n].tolist() != softs:
             wrong.append(n)
-    for name in ("echo", "next", "fext", "ffe", "dfe"):
+    for name in ("echo", "next", "fext", "ffe", "dfe") + (("tfb",) if build.thp else ()):
         final = np.array(reference.history[name].banks[-1])
         differs = np.nonzero(final != run.live.values[name])
         expect(not len(differs[0]), f"{label}: live {name} differs at taps {differs[0][:4].tolist()}: "
                                     f"model {run.live.values[name][differs][:4].tolist()}, "
                                     f"reference {final[differs][:4].tolist()}")
-    words = list(range(28)) + list(range(32, 36))
+    words = list(range(28)) + list(range(32, 40 if build.thp else 36))
     expect([int(engine.rho[i]) for i in words] == [reference.rho[i] for i in words],
            f"{label}: dither words differ at the end")
     expect(not wrong, f"{label}: {len(wrong)} decisions differ, first {wrong[:1]}: model "
