@@ -202,11 +202,21 @@ Top-level tests
        random storage, precoder-only swaps while tracking, FEXT on wrapping
        aggressors through the unfolded decisions
      - in place
+   * - top_thp_startup_mid_400
+     - master start-up from reset on the mid cable at 400 MBd with short
+       phases. In EXCHANGE the testbench reads the training feedback set,
+       loads it into the partner model's precoder, writes the cable's
+       partner set into our shadow precoder, arms and sets
+       ``LINK.PARTNER_ARMED``, and TRACK must follow with the armed swap and
+       under 1 % symbol errors
+     - in place
    * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
        top_thp_irq_timing
      - the DFE-build tests of the same names without ``thp_``, run on the
        THP build so its ``reset_req``, ``irq``, diagnostics stream and
-       ``retrain_req`` ports and its timing overflow move as well
+       ``retrain_req`` ports and its timing overflow move as well, with the
+       testbench as the software of both ends in EXCHANGE as above, and
+       ``IRQ_STATUS.SET_READY`` checked in the timing run
      - in place
    * - top_diag_capture, top_impulse_diag
      - snapshots of every pair, first tap, count and ``empty`` value under

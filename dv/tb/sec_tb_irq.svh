@@ -78,7 +78,8 @@ task automatic irq_source_check(int index, string how);
   int errors_before = errors;
   mm_write(`SEC_REG_IRQ_ENABLE, 32'h0);
   mm_read(`SEC_REG_IRQ_STATUS, status);
-  if (status[`SEC_IRQ_OVF_THP]) fail("OVF_THP set in the DFE build");
+  if (status[`SEC_IRQ_OVF_THP])
+    fail(THP != 0 ? "OVF_THP set, a training feedback update saturated" : "OVF_THP set in the DFE build");
   if (!status[index]) begin
     fail($sformatf("%s not raised (IRQ_STATUS %h)", irq_names[index], status));
   end else begin
@@ -244,7 +245,8 @@ task automatic test_irq_events(string name);
   wait_cycles(4);
   irq_source_check(`SEC_IRQ_TRAIN_FAIL, "CANCEL_CHECK.SHIFT 31 with 512-beat phases");
 
-  irq_never_check(`SEC_IRQ_OVF_THP, "no precoder in the DFE build");
+  irq_never_check(`SEC_IRQ_OVF_THP, THP != 0 ? "no training feedback update saturates" :
+                                    "no precoder in the DFE build");
   irq_report();
   test_end(name);
 endtask
@@ -345,6 +347,7 @@ task automatic test_irq_timing(string name);
   max_cycles = 120000;
   short_steps_write();
   training_to_track("mid", 400, 1'b0);
+  if (THP != 0) irq_source_check(`SEC_IRQ_SET_READY, "EQUALIZE passes into EXCHANGE");
   freeze_set(1'b1);
   mm_write(`SEC_REG_FFE_HOLD, 32'h8000_0000);
   coef_set_identity();

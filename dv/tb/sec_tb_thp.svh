@@ -313,6 +313,101 @@ task automatic test_thp_swap_precoder(string name);
   test_end(name);
 endtask
 
+// The testbench as the software of both ends in EXCHANGE. Our set goes into
+// the partner model's precoder. The cable is the same in both directions, so
+// the partner's set for our precoder is the cable's partner set.
+task automatic exchange_as_software(string cable, int rate);
+  int ours[PAIRS][`SEC_THP_TAPS];
+  status_wait(`SEC_STAT_SET_READY, 1'b1, 64, "EXCHANGE");
+  for (int p = 0; p < PAIRS; p++)
+  for (int k = 0; k < `SEC_THP_TAPS; k++) begin
+    logic [31:0] word;
+    mm_read(`SEC_LIVE_BASE + `SEC_OFS_TRAINING + `SEC_THP_TAPS * p + k, word);
+    ours[p][k] = int'($signed(word));
+  end
+
+  u_far.load_precoder($sformatf("%s/partner_thp_%s_%0d.txt", cases_dir, cable, rate));
+  for (int p = 0; p < PAIRS; p++)
+  for (int k = 0; k < `SEC_THP_TAPS; k++)
+  mm_write(`SEC_SHADOW_BASE + `SEC_OFS_THP + `SEC_THP_TAPS * p + k,
+           32'(u_far.precoder_taps[p][k]) & ((32'd1 << `SEC_COEF_W) - 1));
+  u_far.precoder_taps = ours;
+  u_far.precode = 1'b1;
+
+  command_write(`SEC_CMD_ARM);
+  mm_write(`SEC_REG_LINK, 32'h1);
+  wait_state(`SEC_ST_TRACK, `SEC_EXCHANGE_LEN_RESET + 200);
+endtask
+
+// Master start-up from reset on the reduced build. Only the alignment depths,
+// the role, shorter phases and checks that pass on any progress are written,
+// during INIT. The partner model takes our set in EXCHANGE.
+task automatic test_thp_startup(string name, string cable, int phase_beats, int track_beats);
+  logic [`SEC_STATE_W-1:0] order[$];
+  logic [31:0] status, irq_status;
+  int symbol_errors;
+  int length;
+  test_begin({name, ".trace"});
+  training_line(cable, 400);
+  apply_reset(16, 1'b0);
+  u_decision_sink.clear();
+  u_txdac_sink.clear();
+  @(posedge clk);
+  #0.1;
+  if (train_state !== `SEC_ST_INIT)
+    fail($sformatf("train_state %s after reset, expected INIT", state_name(train_state)));
+
+  for (int p = 0; p < PAIRS; p++)
+    mm_write(`SEC_REG_DELAY0 + p, (echo_round_trip(400) - `SEC_ALIGN_OFFSET) << 8);
+  ctrl_write(`SEC_CTRL_RESET | (32'd1 << `SEC_CTRL_MASTER));
+  training_short(phase_beats);
+  stream_start();
+  wait_state(`SEC_ST_EXCHANGE, 8 + FLUSH + 3 * phase_beats + 200);
+  exchange_as_software(cable, 400);
+  wait_beats(track_beats);
+  report_recent_errors(track_beats / 2, "TRACK", symbol_errors);
+  if (symbol_errors * 100 > track_beats / 2 * PAIRS)
+    fail("more than 1 % symbol errors in TRACK");
+
+  // Master order, each phase its length in beats
+  order = '{`SEC_ST_IDLE, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE,
+            `SEC_ST_EXCHANGE, `SEC_ST_TRACK};
+  if (state_visits.size() != order.size())
+    fail($sformatf("%0d states visited, expected %0d", state_visits.size(), order.size()));
+  foreach (state_visits[i]) begin
+    $display("%s from cycle %0d, %0d beats", state_name(state_visits[i].state),
+             state_visits[i].cycle, state_visits[i].beats);
+    if (i >= order.size()) continue;
+    if (state_visits[i].state !== order[i])
+      fail($sformatf("state %0d is %s, expected %s", i, state_name(state_visits[i].state),
+                     state_name(order[i])));
+    case (order[i])
+      `SEC_ST_INIT:     length = 8 + FLUSH;
+      `SEC_ST_EXCHANGE: length = `SEC_EXCHANGE_LEN_RESET;
+      default:          length = phase_beats;
+    endcase
+    if (order[i] != `SEC_ST_IDLE && order[i] != `SEC_ST_TRACK && state_visits[i].beats != length)
+      fail($sformatf("%s lasted %0d beats, expected %0d", state_name(order[i]),
+                     state_visits[i].beats, length));
+  end
+  if (retrain_requests != 0) fail($sformatf("retrain_req raised %0d times", retrain_requests));
+
+  freeze_set(1'b1);
+  stream_stop();
+  check_counts();
+  monitors_read(status);
+  if (status[`SEC_STAT_PRECODER_ARMED]) fail("STATUS.PRECODER_ARMED still set in TRACK");
+  if (!status[`SEC_STAT_SET_READY]) fail("STATUS.SET_READY low in TRACK");
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (!irq_status[`SEC_IRQ_TRAIN_DONE] || !irq_status[`SEC_IRQ_SET_READY] ||
+      !irq_status[`SEC_IRQ_SWAP_DONE])
+    fail($sformatf("IRQ_STATUS %h lacks TRAIN_DONE, SET_READY or SWAP_DONE", irq_status));
+  if (irq_status[`SEC_IRQ_TRAIN_FAIL] || irq_status[`SEC_IRQ_DIVERGE])
+    fail($sformatf("IRQ_STATUS %h shows a failed start-up", irq_status));
+  overflow_check("after the start-up");
+  test_end(name);
+endtask
+
 // Decisions whose FEXT span (lags 2 to 17) holds an aggressor decision with
 // a nonzero modulo count, where u and the folded level differ by 32 k
 task automatic report_fext_wraps(output int wrapped, output int compared);
@@ -368,6 +463,7 @@ task automatic run_thp_test(string name, output bit found);
     name == "top_thp_random_init": test_thp_random_init(name);
     name == "top_thp_swap_precoder": test_thp_swap_precoder(name);
     name == "top_thp_fext_wrap": test_thp_fext_wrap(name);
+    name == "top_thp_startup_mid_400": test_thp_startup(name, "mid", 8192, 4000);
     default: found = 1'b0;
   endcase
 endtask

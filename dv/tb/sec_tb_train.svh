@@ -271,6 +271,10 @@ task automatic training_to_track(string cable, int rate, bit master);
   end
   stream_start();
   training_start();
+  if (THP != 0) begin
+    wait_state(`SEC_ST_EXCHANGE, STARTUP_BEATS);
+    exchange_as_software(cable, rate);
+  end
   wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
 endtask
 

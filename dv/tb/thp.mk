@@ -3,7 +3,7 @@
 TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_frozen_mid_400 \
                  top_thp_frozen_mid_200 top_thp_frozen_long_400 top_thp_frozen_long_200 \
                  top_thp_impulse_400 top_thp_impulse_200 top_thp_wrap top_thp_random_init \
-                 top_thp_swap_precoder top_thp_fext_wrap
+                 top_thp_swap_precoder top_thp_fext_wrap top_thp_startup_mid_400
 TESTS += $(TOP_TESTS_THP)
 
 TB_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
