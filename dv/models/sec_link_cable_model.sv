@@ -95,4 +95,10 @@ module sec_link_cable_model #(
     return u_master_side.round_trip;
   endfunction
 
+  // Delay from the line-driver word to the sample, replacing the file's
+  task automatic round_trip_set(int beats);
+    u_master_side.round_trip = beats;
+    u_slave_side.round_trip  = beats;
+  endtask
+
 endmodule

@@ -94,6 +94,22 @@ module sec_tb_link #(
     line_signal[SLAVE]  = slave_line;
   end
 
+  // Front end. The round trip from an s_txsym beat to the s_sample beat with
+  // the echo of tap 0 is SEC_ALIGN_OFFSET symbols at both rates, which is what
+  // DELAY_p.ALIGN fits at its reset value. The cable keeps what the m_txdac
+  // latency, its own output register and the ADC leave of it.
+  localparam int FRONT_END_ROUND_TRIP = `SEC_ALIGN_OFFSET;
+
+  function automatic int line_word_beats(int rate);
+    int cycles_per_beat = (rate == 200) ? 2 : 1;
+    return (`SEC_TXDAC_LAT + cycles_per_beat) / cycles_per_beat;
+  endfunction
+
+  task automatic front_end_set(int rate);
+    u_link.round_trip_set(FRONT_END_ROUND_TRIP - line_word_beats(rate) - 1 -
+                          side[MASTER].u_adc.LATENCY);
+  endtask
+
   // Levels each port sent on m_txdac, by beat since reset
   logic [PAIRS*`SEC_LEVEL_W-1:0] levels_sent[PORTS][$];
 
@@ -407,7 +423,8 @@ module sec_tb_link #(
 
   task automatic port_setup(int port);
     logic [31:0] ctrl = `SEC_CTRL_RESET;
-    int round_trip = `SEC_TXDAC_LAT + 1 + u_link.round_trip() + 1 + side[MASTER].u_adc.LATENCY;
+    int round_trip = line_word_beats(line_rate) + u_link.round_trip() + 1 +
+        side[MASTER].u_adc.LATENCY;
     ctrl[`SEC_CTRL_RATE] = (line_rate == 200);
     ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
     if (plain_setup) begin
@@ -597,6 +614,7 @@ module sec_tb_link #(
     void'($value$plusargs("trace_name=%s", trace_name));
     traces_open(trace_name);
     u_link.load($sformatf("%s/cable_%s_%0d.txt", cases_dir, cable, rate), ECHO_TAPS, NEXT_TAPS);
+    front_end_set(rate);
     side[MASTER].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
     side[SLAVE].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
     side[MASTER].u_adc.noise = 1;
