@@ -179,7 +179,7 @@ Top-level tests
    * - top_link
      - two ports, master and slave, on one cable, each training unaided to
        TRACK, decisions against the other port's symbols
-     - in place, failing (known issue)
+     - in place
    * - top_irq_events, top_irq_overflow, top_irq_timing
      - every ``IRQ_STATUS`` source raised by its own event, the ``irq`` pin
        following ``IRQ_ENABLE``, write-one-to-clear
@@ -228,8 +228,40 @@ Top-level tests
      - two ports from reset values with only role and rate written, both
        reaching TRACK with no symbol errors, checked against the model;
        ``top_link_mid_400_full`` is the same at full size and runs outside
-       ``make test``
-     - failing (known issue)
+       ``make test``. The front end of the two-port testbench has the round
+       trip of ``SEC_ALIGN_OFFSET`` symbols that ``DELAY_p.ALIGN`` fits at
+       its reset value, at both rates
+     - in place, the long cable cases not yet run with this front end
+       (known issue)
+   * - top_link_thp, top_link_thp_{short,mid,long}_{400,200}
+     - THP build, two ports from reset values with only role and rate
+       written, the testbench acting as the software of each port: on
+       ``SET_READY`` it reads the set at ``0xD80``, writes it into the other
+       port's shadow precoder window, arms that port with ``CMD.ARM`` and
+       reports the arm with ``LINK.PARTNER_ARMED``. Both ports leave
+       EXCHANGE in the same cycle, one after its last beat and after
+       ``EXCHANGE_LEN`` beats, enter TRACK with no ``retrain_req``, hold the
+       partner's set in the live precoder with ``SWAP_DONE`` set, and make
+       no symbol errors in TRACK. The model does not replay EXCHANGE yet, so
+       these runs are checked against the specification and not against the
+       trace
+     - in place, not yet run to the end (known issue)
+   * - top_link_thp_late_arm
+     - THP build, the slave's swap armed only after EXCHANGE: ``ARM``
+       answered SLAVEERROR, both ports restart at the same symbol with
+       ``retrain_req`` and ``TRAIN_FAIL``, nothing stays armed, the live
+       precoder is cleared, and the second start-up reaches TRACK clean.
+       Checked against the specification, not the trace
+     - in place, not yet run to the end (known issue)
+   * - top_link_thp_retrain_armed, top_link_thp_rate_armed
+     - THP build, both swaps armed in EXCHANGE (shadow precoder writes
+       refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change
+       from 400 to 200 MBd with the line stopped while it is written. Both
+       restart in the same cycle (with ``retrain_req`` for the rate change
+       only), the armed swaps are cancelled with no ``SWAP_DONE``, and the
+       second start-up reaches TRACK clean. Checked against the
+       specification, not the trace
+     - in place, not yet run to the end (known issue)
    * - top_track_step_unaided
      - ``FFE_HOLD`` at its reset value, a phase step at the start of
        EQUALIZE, lock and clean decisions in TRACK

@@ -9,7 +9,7 @@ module sec_pcs_model #(
 );
 
   // Knobs. With follow_state set the PCS sends PAM2 while train_state is
-  // EQUALIZE, as the partner does.
+  // EQUALIZE or EXCHANGE, as the partner does.
   bit                                              hold = 1'b0;
   logic            [`SEC_PAIRS*`SEC_SYM_IDX_W-1:0] hold_symbols = '0;
   bit                                              follow_state = 1'b0;
@@ -30,7 +30,7 @@ module sec_pcs_model #(
 
   always_comb begin
     if (hold) symbols = hold_symbols;
-    else if (follow_state && train_state == `SEC_ST_EQUALIZE)
+    else if (follow_state && (train_state == `SEC_ST_EQUALIZE || train_state == `SEC_ST_EXCHANGE))
       for (int p = 0; p < `SEC_PAIRS; p++)
       symbols[`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W] = state[8*p+4] ?
           `SEC_SYM_IDX_W'(`SEC_PAM2_HIGH_IDX) : `SEC_SYM_IDX_W'(`SEC_PAM2_LOW_IDX);

@@ -9,9 +9,18 @@ TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_20
 TESTS += $(TOP_TESTS_LINK)
 TOP_TESTS_LINK += top_link_mid_400_full
 
+# THP build, with the testbench as the software that carries each port's
+# precoder set to the other. The model does not replay EXCHANGE, so these
+# tests check the ports against the specification and skip the trace check.
+TOP_TESTS_LINK_THP := top_link_thp top_link_thp_mid_200 top_link_thp_short_400 \
+                      top_link_thp_short_200 top_link_thp_long_400 top_link_thp_long_200 \
+                      top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed
+TESTS += $(TOP_TESTS_LINK_THP)
+
 LINK_OUT     := $(BUILD)/link
 LINK_SOURCES := dv/tb/sec_tb_link.sv $(wildcard dv/bfm/*.sv) $(wildcard dv/models/*.sv)
 LINK_RTL     := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_dfe.f rtl/checkers.f 2>/dev/null)
+LINK_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
 LINK_FLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
                 -Irtl -Idv/tb --top-module sec_tb_link -j 4 --x-assign unique --x-initial unique \
                 --output-split 20000 --output-split-cfuncs 5000
@@ -25,6 +34,12 @@ $(LINK_OUT)/$(1)/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) rtl/sec_defs.vh rtl/s
 endef
 $(eval $(call link_build,obj,$(LINK_SMALL)))
 $(eval $(call link_build,full,))
+
+$(LINK_OUT)/thp/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) $(LINK_THP_RTL) rtl/sec_defs.vh rtl/sec_thp.f \
+                              rtl/checkers.f rtl/checkers_thp.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(LINK_FLAGS) $(LINK_SMALL) -GTHP=1 --Mdir $(@D) -o Vsec_tb_link -f rtl/sec_thp.f \
+	    -f rtl/checkers.f -f rtl/checkers_thp.f $(LINK_SOURCES)
 
 link_dir = $(if $(filter %_full,$(1)),full,obj)
 
@@ -44,3 +59,11 @@ $(addprefix test-,$(TOP_TESTS_LINK)): test-%:
 	    echo "$(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace"; \
 	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
 	done; exit $$status
+
+.PHONY: $(addprefix test-,$(TOP_TESTS_LINK_THP))
+$(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
+	@mkdir -p $(LINK_OUT)
+	@flock $(LINK_OUT)/thp.lock $(MAKE) --no-print-directory $(LINK_OUT)/thp/Vsec_tb_link
+	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
+	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/thp/Vsec_tb_link +test=$* +trace_name=$* \
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1

@@ -3,6 +3,7 @@
 `include "sec_defs.vh"
 
 module sec_tb_link #(
+    parameter int THP       = 0,
     parameter int ECHO_TAPS = `SEC_ECHO_TAPS,
     parameter int NEXT_TAPS = `SEC_NEXT_TAPS
 );
@@ -110,7 +111,7 @@ module sec_tb_link #(
                           side[MASTER].u_adc.LATENCY);
   endtask
 
-  // Levels each port sent on m_txdac, by beat since reset
+  // PCS levels each port sent on s_txsym, by beat since reset
   logic [PAIRS*`SEC_LEVEL_W-1:0] levels_sent[PORTS][$];
 
   // Per port: PCS, ADC, streaming and management BFMs, the port and its trace
@@ -245,7 +246,7 @@ module sec_tb_link #(
     );
 
     sec_top #(
-        .THP      (0),
+        .THP      (THP),
         .ECHO_TAPS(ECHO_TAPS),
         .NEXT_TAPS(NEXT_TAPS)
     ) dut (
@@ -285,11 +286,11 @@ module sec_tb_link #(
 
     always @(posedge clk) begin
       if (reset) levels_sent[port].delete();
-      else if (m_txdac_valid[port]) begin
+      else if (s_txsym_valid) begin
         logic [PAIRS*`SEC_LEVEL_W-1:0] word;
         for (int p = 0; p < PAIRS; p++)
           word[`SEC_LEVEL_W*p+:`SEC_LEVEL_W] = `SEC_LEVEL_W'(
-              $signed(m_txdac_data[port][`SEC_TXDAC_W*p+:`SEC_TXDAC_W]) >>> `SEC_TXDAC_FRAC);
+              2 * int'(s_txsym_data[`SEC_SYM_IDX_W*p+:`SEC_SYM_IDX_W]) - 15);
         levels_sent[port].push_back(word);
       end
     end
@@ -380,7 +381,8 @@ module sec_tb_link #(
       string path = $sformatf("%s_%s.trace", name, port_name[port]);
       fd[port] = $fopen(path, "w");
       if (fd[port] == 0) $fatal(1, "cannot write trace %s", path);
-      $fwrite(fd[port], "P THP 0\nP WRITE_RESPONSES 1\nP ECHO_TAPS %0h\nP NEXT_TAPS %0h\n", ECHO_TAPS, NEXT_TAPS);
+      $fwrite(fd[port], "P THP %0d\nP WRITE_RESPONSES 1\nP ECHO_TAPS %0h\nP NEXT_TAPS %0h\n", THP,
+              ECHO_TAPS, NEXT_TAPS);
     end
     side[MASTER].trace_fd = fd[MASTER];
     side[SLAVE].trace_fd = fd[SLAVE];
@@ -418,7 +420,8 @@ module sec_tb_link #(
   endfunction
 
   function automatic int startup_beats();
-    return 8 + FLUSH + 2 * cancel_beats() + equalize_beats() + 200;
+    return 8 + FLUSH + 2 * cancel_beats() + equalize_beats() +
+        (THP != 0 ? `SEC_EXCHANGE_LEN_RESET : 0) + 200;
   endfunction
 
   task automatic port_setup(int port);
@@ -605,18 +608,16 @@ module sec_tb_link #(
     mm_write(SLAVE, `SEC_REG_FFE_HOLD, (32'd1 << 31) | (value & ((32'd1 << `SEC_COEF_W) - 1)));
   endtask
 
-  task automatic test_link(string name, string cable, int rate, int slave_offset, int ppm);
-    int lock_beats;
+  // Line, models and both ports from reset to the first beat
+  task automatic link_start(string name, string cable, int rate, int slave_offset, int ppm,
+                            int startups);
     string trace_name = name;
     line_rate = rate;
     half_rate = (rate == 200);
-    max_cycles = (half_rate ? 8 : 4) * (startup_beats() + TRACK_BEATS);
+    max_cycles = 8 * (startups * startup_beats() + TRACK_BEATS);
     void'($value$plusargs("trace_name=%s", trace_name));
     traces_open(trace_name);
-    u_link.load($sformatf("%s/cable_%s_%0d.txt", cases_dir, cable, rate), ECHO_TAPS, NEXT_TAPS);
-    front_end_set(rate);
-    side[MASTER].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
-    side[SLAVE].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
+    line_load(cable, rate);
     side[MASTER].u_adc.noise = 1;
     side[SLAVE].u_adc.noise = 1;
     side[MASTER].u_pcs.follow_state = 1'b1;
@@ -639,6 +640,30 @@ module sec_tb_link #(
     fork
       runaway_watch(name);
     join_none
+  endtask
+
+  task automatic line_load(string cable, int rate);
+    u_link.load($sformatf("%s/cable_%s_%0d.txt", cases_dir, cable, rate), ECHO_TAPS, NEXT_TAPS);
+    front_end_set(rate);
+    side[MASTER].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
+    side[SLAVE].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
+  endtask
+
+  // Lock, decisions and monitors once both ports are in TRACK
+  task automatic track_checks();
+    int lock_beats;
+    slave_lock_watch(TRACK_BEATS, lock_beats);
+    $display("slave sampling position %0d codes, phase_code moved %0d codes",
+             slave_slip * (1 << `SEC_PHASE_W) + int'(slave_phase) + MARGIN_CODES,
+             u_slave_interp.code_unwrapped);
+    decisions_check(MASTER, TRACK_BEATS / 2);
+    decisions_check(SLAVE, TRACK_BEATS / 2);
+    monitors_read(MASTER);
+    monitors_read(SLAVE);
+  endtask
+
+  task automatic test_link(string name, string cable, int rate, int slave_offset, int ppm);
+    link_start(name, cable, rate, slave_offset, ppm, 1);
     // With +detector_from_track the slave's detector takes no pair until
     // TRACK and then the pairs of +track_pairs, which separates the start-up
     // from acquisition in EQUALIZE. +slave_ffe_hold=<hex> overrides FFE_HOLD.
@@ -655,14 +680,344 @@ module sec_tb_link #(
     join
     if (hold_from_live) slave_hold_from_live();
     if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800 | track_pairs);
-    slave_lock_watch(TRACK_BEATS, lock_beats);
-    $display("slave sampling position %0d codes, phase_code moved %0d codes",
-             slave_slip * (1 << `SEC_PHASE_W) + int'(slave_phase) + MARGIN_CODES,
-             u_slave_interp.code_unwrapped);
-    decisions_check(MASTER, TRACK_BEATS / 2);
-    decisions_check(SLAVE, TRACK_BEATS / 2);
-    monitors_read(MASTER);
-    monitors_read(SLAVE);
+    track_checks();
+    link_end(name);
+  endtask
+
+  // THP build: the exchange of precoder sets
+
+  // Ends of EXCHANGE per port: the cycle of the next state, that state, the
+  // beats EXCHANGE took and the cycle of its last beat. retrain_req cycles
+  // are kept alongside.
+  typedef struct {
+    longint unsigned cycle;
+    logic [`SEC_STATE_W-1:0] next_state;
+    int beats;
+    longint unsigned last_beat;
+  } exchange_end_t;
+
+  exchange_end_t exchange_ends[PORTS][$];
+  longint unsigned retrain_cycles[PORTS][$];
+  int exchange_beats[PORTS] = '{0, 0};
+  longint unsigned exchange_last[PORTS] = '{0, 0};
+  logic [`SEC_STATE_W-1:0] state_before[PORTS];
+
+  always @(posedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (!reset && train_state[port] === `SEC_ST_EXCHANGE) begin
+        if (state_before[port] !== `SEC_ST_EXCHANGE) exchange_beats[port] = 0;
+        if (beat_valid(port)) begin
+          exchange_beats[port]++;
+          exchange_last[port] = cycle;
+        end
+      end
+      if (!reset && state_before[port] === `SEC_ST_EXCHANGE &&
+          train_state[port] !== `SEC_ST_EXCHANGE)
+        exchange_ends[port].push_back('{cycle, train_state[port], exchange_beats[port],
+                                        exchange_last[port]});
+      if (!reset && retrain_req[port]) retrain_cycles[port].push_back(cycle);
+      state_before[port] = train_state[port];
+    end
+  end
+
+  function automatic bit beat_valid(int port);
+    return (port == MASTER) ? side[MASTER].s_sample_valid : side[SLAVE].s_sample_valid;
+  endfunction
+
+  // Register access that returns the response instead of failing on it
+  task automatic mm_write_answer(int port, logic [`SEC_MM_ADDR_W-1:0] address, logic [31:0] data,
+                                 output logic [1:0] response);
+    if (port == MASTER) side[MASTER].u_mm.write(address, data, 4'hf, response);
+    else side[SLAVE].u_mm.write(address, data, 4'hf, response);
+  endtask
+
+  task automatic wait_state(int port, logic [`SEC_STATE_W-1:0] state, int max_beats);
+    longint unsigned limit = beats_taken() + max_beats;
+    while (train_state[port] !== state) begin
+      if (beats_taken() >= limit) begin
+        fail($sformatf("%s: no %s within %0d beats, train_state %s", port_name[port],
+                       state_name(state), max_beats, state_name(train_state[port])));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  localparam int SET_WORDS = PAIRS * `SEC_THP_TAPS;
+  localparam int LINK_PARTNER_ARMED = 0;
+  localparam int ARM_POLLS = 64;
+  logic [31:0] set_read[PORTS][SET_WORDS];
+
+  typedef enum int {
+    ARM_ON_TIME,
+    ARM_LATE
+  } arm_t;
+
+  // The software of port from on SET_READY: its set goes into the shadow
+  // precoder bank of port to, whose software arms the swap, and port from
+  // learns of that arm through LINK. A late arm is issued once port to has
+  // left EXCHANGE, so it must answer SLAVEERROR and arm nothing.
+  task automatic set_carry(int from, arm_t arm);
+    int to = PORTS - 1 - from;
+    logic [31:0] status, irq_status;
+    logic [1:0] response;
+    bit nonzero = 1'b0;
+    fork
+      wait_state(from, `SEC_ST_EXCHANGE, startup_beats());
+      wait_state(to, `SEC_ST_EXCHANGE, startup_beats());
+    join
+    if (errors != 0) return;
+    mm_read(from, `SEC_REG_STATUS, status);
+    mm_read(from, `SEC_REG_IRQ_STATUS, irq_status);
+    if (!status[`SEC_STAT_SET_READY] || !irq_status[`SEC_IRQ_SET_READY])
+      fail($sformatf("%s in EXCHANGE: STATUS %h, IRQ_STATUS %h without SET_READY",
+                     port_name[from], status, irq_status));
+    for (int i = 0; i < SET_WORDS; i++) begin
+      mm_read(from, `SEC_LIVE_BASE + `SEC_OFS_TRAINING + i, set_read[from][i]);
+      if (set_read[from][i] != 0) nonzero = 1'b1;
+    end
+    if (!nonzero) fail($sformatf("%s: training feedback set all zero", port_name[from]));
+    for (int i = 0; i < SET_WORDS; i++)
+      mm_write(to, `SEC_SHADOW_BASE + `SEC_OFS_THP + i, set_read[from][i]);
+
+    if (arm == ARM_LATE) begin
+      while (train_state[to] === `SEC_ST_EXCHANGE) @(posedge clk);
+      mm_write_answer(to, `SEC_REG_CMD, 32'd1 << `SEC_CMD_ARM, response);
+      if (response !== `SEC_RESP_SLVERR)
+        fail($sformatf("%s: ARM in %s answered %b", port_name[to], state_name(train_state[to]),
+                       response));
+      $display("%s: ARM after EXCHANGE answered %b", port_name[to], response);
+      return;
+    end
+
+    mm_write(to, `SEC_REG_CMD, 32'd1 << `SEC_CMD_ARM);
+    for (int poll = 0; poll < ARM_POLLS; poll++) begin
+      mm_read(to, `SEC_REG_STATUS, status);
+      if (status[`SEC_STAT_PRECODER_ARMED]) break;
+    end
+    if (!status[`SEC_STAT_PRECODER_ARMED]) begin
+      fail($sformatf("%s: PRECODER_ARMED not set after ARM (STATUS %h)", port_name[to], status));
+      return;
+    end
+    mm_write(from, `SEC_REG_LINK, 32'h1 << LINK_PARTNER_ARMED);
+    $display("%s set carried to %s and armed at beat %0d", port_name[from], port_name[to],
+             beats_taken());
+  endtask
+
+  // Both ports must leave EXCHANGE at the same symbol, one cycle after their
+  // last EXCHANGE beat, after EXCHANGE_LEN beats, to the state expected
+  task automatic exchange_end_check(int round, logic [`SEC_STATE_W-1:0] expected);
+    exchange_end_t ends[PORTS];
+    repeat (2) @(posedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      if (exchange_ends[port].size() != round + 1) begin
+        fail($sformatf("%s: %0d ends of EXCHANGE, expected %0d", port_name[port],
+                       exchange_ends[port].size(), round + 1));
+        return;
+      end
+      ends[port] = exchange_ends[port][round];
+      $display("%s: EXCHANGE %0d took %0d beats and ended in cycle %0d with %s", port_name[port],
+               round, ends[port].beats, ends[port].cycle, state_name(ends[port].next_state));
+      if (ends[port].next_state !== expected)
+        fail($sformatf("%s: EXCHANGE %0d went to %s, expected %s", port_name[port], round,
+                       state_name(ends[port].next_state), state_name(expected)));
+      if (ends[port].beats != `SEC_EXCHANGE_LEN_RESET)
+        fail($sformatf("%s: EXCHANGE %0d took %0d beats", port_name[port], round,
+                       ends[port].beats));
+      if (ends[port].cycle != ends[port].last_beat + 1)
+        fail($sformatf("%s: EXCHANGE %0d ended in cycle %0d, last beat in %0d", port_name[port],
+                       round, ends[port].cycle, ends[port].last_beat));
+    end
+    if (ends[MASTER].cycle != ends[SLAVE].cycle)
+      fail($sformatf("EXCHANGE %0d ended in cycle %0d at the master and %0d at the slave", round,
+                     ends[MASTER].cycle, ends[SLAVE].cycle));
+  endtask
+
+  // Port to took the set of port from with its armed swap at TRACK entry
+  task automatic swap_check(int to);
+    int from = PORTS - 1 - to;
+    logic [31:0] status, irq_status, word;
+    int wrong = 0;
+    mm_read(to, `SEC_REG_STATUS, status);
+    mm_read(to, `SEC_REG_IRQ_STATUS, irq_status);
+    if (status[`SEC_STAT_PRECODER_ARMED] || status[`SEC_STAT_SWAP_PENDING])
+      fail($sformatf("%s in TRACK: STATUS %h still armed or pending", port_name[to], status));
+    if (!irq_status[`SEC_IRQ_SWAP_DONE] || !irq_status[`SEC_IRQ_TRAIN_DONE] ||
+        irq_status[`SEC_IRQ_TRAIN_FAIL] || irq_status[`SEC_IRQ_DIVERGE])
+      fail($sformatf("%s in TRACK: IRQ_STATUS %h", port_name[to], irq_status));
+    for (int i = 0; i < SET_WORDS; i++) begin
+      mm_read(to, `SEC_LIVE_BASE + `SEC_OFS_THP + i, word);
+      if (word !== set_read[from][i]) wrong++;
+    end
+    if (wrong != 0)
+      fail($sformatf("%s: %0d live precoder words differ from the %s set", port_name[to], wrong,
+                     port_name[from]));
+  endtask
+
+  // After a restart in or at the end of EXCHANGE: nothing armed, no swap,
+  // the live precoder cleared and the shadow precoder window writable
+  task automatic cancelled_check(int port, bit train_fail);
+    logic [31:0] status, irq_status, link, word;
+    logic [1:0] response;
+    int nonzero = 0;
+    mm_read(port, `SEC_REG_STATUS, status);
+    mm_read(port, `SEC_REG_IRQ_STATUS, irq_status);
+    mm_read(port, `SEC_REG_LINK, link);
+    $display("%s after the restart: STATUS %h, IRQ_STATUS %h, LINK %h", port_name[port], status,
+             irq_status, link);
+    if (status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W] !== `SEC_ST_INIT)
+      fail($sformatf("%s: TRAIN_STATE %0d after the restart", port_name[port],
+                     status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W]));
+    if (status[`SEC_STAT_PRECODER_ARMED] || status[`SEC_STAT_SWAP_PENDING] ||
+        status[`SEC_STAT_SET_READY])
+      fail($sformatf("%s: STATUS %h after the restart", port_name[port], status));
+    if (link[LINK_PARTNER_ARMED])
+      fail($sformatf("%s: LINK.PARTNER_ARMED still set after the restart", port_name[port]));
+    if (irq_status[`SEC_IRQ_SWAP_DONE] || irq_status[`SEC_IRQ_TRAIN_DONE])
+      fail($sformatf("%s: IRQ_STATUS %h shows a swap or TRACK", port_name[port], irq_status));
+    if (irq_status[`SEC_IRQ_TRAIN_FAIL] != train_fail)
+      fail($sformatf("%s: IRQ_STATUS.TRAIN_FAIL %0d, expected %0d", port_name[port],
+                     irq_status[`SEC_IRQ_TRAIN_FAIL], train_fail));
+    for (int i = 0; i < SET_WORDS; i++) begin
+      mm_read(port, `SEC_LIVE_BASE + `SEC_OFS_THP + i, word);
+      if (word != 0) nonzero++;
+    end
+    if (nonzero != 0)
+      fail($sformatf("%s: %0d live precoder words nonzero after INIT", port_name[port], nonzero));
+    mm_write_answer(port, `SEC_SHADOW_BASE + `SEC_OFS_THP, 32'h0, response);
+    if (response !== `SEC_RESP_OKAY)
+      fail($sformatf("%s: shadow precoder write after the restart answered %b", port_name[port],
+                     response));
+    mm_write(port, `SEC_REG_IRQ_STATUS, (32'd1 << `SEC_IRQ_W) - 1);
+  endtask
+
+  task automatic retrain_check(longint unsigned restart_cycle, int expected);
+    for (int port = 0; port < PORTS; port++) begin
+      int count = 0;
+      foreach (retrain_cycles[port][i]) if (retrain_cycles[port][i] == restart_cycle) count++;
+      if (retrain_cycles[port].size() != expected || count != expected)
+        fail($sformatf("%s: retrain_req in %0d cycles, %0d of them in cycle %0d, expected %0d",
+                       port_name[port], retrain_cycles[port].size(), count, restart_cycle,
+                       expected));
+      retrain_cycles[port].delete();
+    end
+  endtask
+
+  task automatic exchange_both(arm_t master_arm, arm_t slave_arm);
+    fork
+      set_carry(SLAVE, master_arm);
+      set_carry(MASTER, slave_arm);
+    join
+  endtask
+
+  // From reset to TRACK with the sets exchanged on time
+  task automatic test_link_thp(string name, string cable, int rate);
+    link_start(name, cable, rate, 10, 0, 1);
+    exchange_both(ARM_ON_TIME, ARM_ON_TIME);
+    fork
+      wait_track(MASTER, startup_beats());
+      wait_track(SLAVE, startup_beats());
+    join
+    exchange_end_check(0, `SEC_ST_TRACK);
+    retrain_check(0, 0);
+    swap_check(MASTER);
+    swap_check(SLAVE);
+    track_checks();
+    link_end(name);
+  endtask
+
+  // The slave's swap is armed only after EXCHANGE, so the slave fails for
+  // want of its own arm and the master for want of PARTNER_ARMED, at the
+  // same symbol. The second start-up exchanges on time.
+  task automatic test_link_thp_late_arm(string name);
+    link_start(name, "mid", 400, 10, 0, 2);
+    exchange_both(ARM_ON_TIME, ARM_LATE);
+    exchange_end_check(0, `SEC_ST_INIT);
+    retrain_check(exchange_ends[MASTER][0].cycle, 1);
+    cancelled_check(MASTER, 1'b1);
+    cancelled_check(SLAVE, 1'b1);
+    exchange_both(ARM_ON_TIME, ARM_ON_TIME);
+    fork
+      wait_track(MASTER, startup_beats());
+      wait_track(SLAVE, startup_beats());
+    join
+    exchange_end_check(1, `SEC_ST_TRACK);
+    retrain_check(0, 0);
+    swap_check(MASTER);
+    swap_check(SLAVE);
+    track_checks();
+    link_end(name);
+  endtask
+
+  // Both swaps armed, then a restart before the end of EXCHANGE: a START
+  // written to both ports, or a CTRL.RATE change with the line stopped
+  // while it takes effect. Either cancels both armed swaps.
+  task automatic test_link_thp_armed_restart(string name, bit rate_change);
+    logic [31:0] status;
+    logic [1:0] response;
+    longint unsigned restart_cycle;
+    link_start(name, "mid", 400, 10, 0, 2);
+    exchange_both(ARM_ON_TIME, ARM_ON_TIME);
+    for (int port = 0; port < PORTS; port++) begin
+      mm_read(port, `SEC_REG_STATUS, status);
+      if (!status[`SEC_STAT_PRECODER_ARMED] || status[`SEC_STAT_SWAP_PENDING])
+        fail($sformatf("%s armed: STATUS %h", port_name[port], status));
+      mm_write_answer(port, `SEC_SHADOW_BASE + `SEC_OFS_THP, 32'h0, response);
+      if (response !== `SEC_RESP_SLVERR)
+        fail($sformatf("%s: shadow precoder write while armed answered %b", port_name[port],
+                       response));
+    end
+    if (train_state[MASTER] !== `SEC_ST_EXCHANGE || train_state[SLAVE] !== `SEC_ST_EXCHANGE)
+      fail("exchange not done within EXCHANGE");
+
+    if (rate_change) begin
+      stream_on <= 1'b0;
+      repeat (4) @(posedge clk);
+      line_rate = 200;
+      fork
+        mm_write(MASTER, `SEC_REG_CTRL, `SEC_CTRL_RESET | (32'd1 << `SEC_CTRL_RATE) |
+                 (32'd1 << `SEC_CTRL_MASTER));
+        mm_write(SLAVE, `SEC_REG_CTRL, `SEC_CTRL_RESET | (32'd1 << `SEC_CTRL_RATE));
+      join
+      half_rate = 1'b1;
+      line_load("mid", 200);
+      repeat (4) @(posedge clk);
+      stream_on <= 1'b1;
+    end else begin
+      fork
+        mm_write(MASTER, `SEC_REG_CMD, 32'd1 << `SEC_CMD_START);
+        mm_write(SLAVE, `SEC_REG_CMD, 32'd1 << `SEC_CMD_START);
+      join
+    end
+    repeat (4) @(posedge clk);
+    if (exchange_ends[MASTER].size() != 1 || exchange_ends[SLAVE].size() != 1) begin
+      fail("EXCHANGE did not end at the restart");
+      link_end(name);
+    end
+    for (int port = 0; port < PORTS; port++)
+      if (exchange_ends[port][0].next_state !== `SEC_ST_INIT)
+        fail($sformatf("%s: restart from EXCHANGE to %s", port_name[port],
+                       state_name(exchange_ends[port][0].next_state)));
+    restart_cycle = exchange_ends[MASTER][0].cycle;
+    if (exchange_ends[SLAVE][0].cycle != restart_cycle)
+      fail($sformatf("restart in cycle %0d at the master and %0d at the slave", restart_cycle,
+                     exchange_ends[SLAVE][0].cycle));
+    // A rate change is a sequencer restart and raises retrain_req, a START
+    // is not and does not
+    retrain_check(restart_cycle, rate_change ? 1 : 0);
+    cancelled_check(MASTER, 1'b0);
+    cancelled_check(SLAVE, 1'b0);
+
+    exchange_both(ARM_ON_TIME, ARM_ON_TIME);
+    fork
+      wait_track(MASTER, startup_beats());
+      wait_track(SLAVE, startup_beats());
+    join
+    exchange_end_check(1, `SEC_ST_TRACK);
+    retrain_check(0, 0);
+    swap_check(MASTER);
+    swap_check(SLAVE);
+    track_checks();
     link_end(name);
   endtask
 
@@ -682,17 +1037,27 @@ module sec_tb_link #(
     hold_from_live = $test$plusargs("hold_from_live");
     void'($value$plusargs("phase_beats=%d", phase_beats));
     void'($value$plusargs("track_pairs=%h", track_pairs));
+    plain_setup = !$test$plusargs("tuned_setup");
+    if (name.substr(0, 11) == "top_link_thp" && THP == 0) $fatal(1, "%s needs the THP build", name);
     case (name)
+      "top_link_thp_late_arm": test_link_thp_late_arm(name);
+      "top_link_thp_retrain_armed": test_link_thp_armed_restart(name, 1'b0);
+      "top_link_thp_rate_armed": test_link_thp_armed_restart(name, 1'b1);
       default: begin
-        string cable;
+        string cable, rest;
         int rate, ppm;
-        // top_link is the mid cable at 400 MBd, the others name cable and rate
+        bit thp_test;
+        // top_link and top_link_thp are the mid cable at 400 MBd, the others
+        // name cable and rate
         cable = "mid";
         rate = 400;
         ppm = 0;
         if (name.substr(0, 7) != "top_link") $fatal(1, "unknown test %s", name);
-        if (name.len() > 9) begin
-          cable = name.substr(9, name.len() - 1);
+        rest = name.substr(8, name.len() - 1);
+        thp_test = rest.len() >= 4 && rest.substr(0, 3) == "_thp";
+        if (thp_test) rest = rest.substr(4, rest.len() - 1);
+        if (rest.len() > 1) begin
+          cable = rest.substr(1, rest.len() - 1);
           for (int i = 0; i < cable.len(); i++)
             if (cable[i] == "_") begin
               rate = cable.substr(i + 1, i + 3).atoi();
@@ -702,9 +1067,10 @@ module sec_tb_link #(
         end
         if (cable != "short" && cable != "mid" && cable != "long" || rate != 200 && rate != 400)
           $fatal(1, "unknown test %s", name);
+        if (!thp_test && THP != 0) $fatal(1, "%s needs the DFE build", name);
         void'($value$plusargs("ppm=%d", ppm));
-        plain_setup = !$test$plusargs("tuned_setup");
-        test_link(name, cable, rate, 10, ppm);
+        if (thp_test) test_link_thp(name, cable, rate);
+        else test_link(name, cable, rate, 10, ppm);
       end
     endcase
   end
