@@ -231,8 +231,8 @@ Top-level tests
        ``make test``. The front end of the two-port testbench has the round
        trip of ``SEC_ALIGN_OFFSET`` symbols that ``DELAY_p.ALIGN`` fits at
        its reset value, at both rates
-     - in place, the long cable cases not yet run with this front end
-       (known issue)
+     - in place; the long cable cases not yet run with this front end, and
+       the short cable at 200 MBd failing its lock watch (known issues)
    * - top_link_thp, top_link_thp_{short,mid,long}_{400,200}
      - THP build, two ports from reset values with only role and rate
        written, the testbench acting as the software of each port: on
