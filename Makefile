@@ -137,20 +137,22 @@ formal:
 PNR_RUNS := $(or $(UNIT),$(PNR_UNITS))
 pnr_run = BUILD=$(BUILD) PNR_UTIL=$(PNR_UTIL_$(1)) bash syn/pnr.sh $(1) $(or $(PNR_MODULE_$(1)),$(1)) $(PNR_SET_$(1))
 
-.PHONY: pnr pnr-report pnr-gate
+.PHONY: pnr pnr-report pnr-gate pnr-gate-top
 pnr:
 	@$(if $(filter-out $(PNR_UNITS),$(PNR_RUNS)),echo "pnr: $(UNIT) is not in PNR_UNITS"; exit 2)
 	@status=0; \
 	$(foreach run,$(PNR_RUNS),$(call pnr_run,$(run)) || status=1;) \
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; \
 	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate || status=1;) \
+	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate-top || status=1;) \
 	exit $$status
 
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_RUNS)
 
 # Gate level: the DFE build at the place-and-route sizes, synthesized by
-# synth-top, leaves reset with every control output known in Icarus
+# synth-top, leaves reset with every control output known in Icarus, and
+# runs the frozen mid-cable case at 400 MBd against the model
 GATE_DIR     := $(BUILD)/gate
 GATE_NETLIST := $(BUILD)/synth/$(TOP)_dfe/results/asap7/$(TOP)/base/1_2_yosys.v
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -168,3 +170,22 @@ pnr-gate: $(GATE_NETLIST)
 	    $(GATE_NETLIST) $(GATE_CELLS) dv/gate/sec_gate_reset_tb.v
 	$(VVP) -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
 	@grep -q '^PASS gate reset' $(GATE_DIR)/reset.log
+
+# The frozen case is written by the model at the netlist's sizes, and the
+# trace of the run is checked by the model as in the top-level tests
+GATE_CASE := $(GATE_DIR)/frozen
+
+pnr-gate-top: $(GATE_NETLIST)
+	@test -n "$(FLOW_HOME)" || { echo "pnr-gate-top: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@rm -rf $(GATE_CASE) $(GATE_DIR)/frozen.trace $(GATE_DIR)/frozen.log
+	$(PYTHON) -m dv.gate.frozen_case $(GATE_CASE) $(PNR_SIZE)
+	$(IVERILOG) -g2005 -Irtl -I$(GATE_CASE) -s sec_gate_frozen_tb -o $(GATE_DIR)/frozen.vvp \
+	    $(GATE_NETLIST) $(GATE_CELLS) dv/gate/sec_gate_frozen_tb.v
+	@start=$$(date +%s); \
+	nice $(VVP) -n $(GATE_DIR)/frozen.vvp +case=$(GATE_CASE) +trace=$(GATE_DIR)/frozen.trace \
+	    | tee $(GATE_DIR)/frozen.log; \
+	echo "pnr-gate-top: simulation took $$(( $$(date +%s) - start )) s"
+	@grep -q '^PASS gate frozen' $(GATE_DIR)/frozen.log
+	$(PYTHON) -m dv.model.check $(GATE_DIR)/frozen.trace
+	$(PYTHON) -m dv.gate.frozen_case $(GATE_CASE) $(PNR_SIZE) --errors $(GATE_DIR)/frozen.trace
