@@ -172,8 +172,10 @@ pnr-gate: $(GATE_NETLIST)
 	@grep -q '^PASS gate reset' $(GATE_DIR)/reset.log
 
 # The frozen case is written by the model at the netlist's sizes, and the
-# trace of the run is checked by the model as in the top-level tests
-GATE_CASE := $(GATE_DIR)/frozen
+# trace of the run is checked by the model as in the top-level tests. Its
+# flip-flops power up at random values (dv/gate/sec_gate_flops.v).
+GATE_CASE         := $(GATE_DIR)/frozen
+GATE_RANDOM_CELLS  = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/sec_gate_flops.v
 
 pnr-gate-top: $(GATE_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "pnr-gate-top: FLOW_HOME is not set"; exit 1; }
@@ -181,7 +183,7 @@ pnr-gate-top: $(GATE_NETLIST)
 	@rm -rf $(GATE_CASE) $(GATE_DIR)/frozen.trace $(GATE_DIR)/frozen.log
 	$(PYTHON) -m dv.gate.frozen_case $(GATE_CASE) $(PNR_SIZE)
 	$(IVERILOG) -g2005 -Irtl -I$(GATE_CASE) -s sec_gate_frozen_tb -o $(GATE_DIR)/frozen.vvp \
-	    $(GATE_NETLIST) $(GATE_CELLS) dv/gate/sec_gate_frozen_tb.v
+	    $(GATE_NETLIST) $(GATE_RANDOM_CELLS) dv/gate/sec_gate_frozen_tb.v
 	@start=$$(date +%s); \
 	nice $(VVP) -n $(GATE_DIR)/frozen.vvp +case=$(GATE_CASE) +trace=$(GATE_DIR)/frozen.trace \
 	    | tee $(GATE_DIR)/frozen.log; \
