@@ -1,10 +1,10 @@
 // ASAP7 rising-edge flip-flops that power up at a random value
 //
-// The decision history of the slicer has no reset and feeds the DFE taps,
-// so an unknown start never leaves that loop in a four-state simulation,
-// although every real start leaves it before SEC_FLUSH. The frozen gate run
-// uses these in place of the PDK's flip-flop models, and a cell the
-// netlist uses beyond them stops the compile.
+// The slicer's decision history has no reset and feeds the DFE and FEXT
+// taps. Started from X in Icarus, the RTL still has unknown decisions past
+// SEC_FLUSH, because the four-state loop never drops the X that a real
+// start flushes. The frozen gate run therefore uses these in place of the
+// PDK's flip-flop models, and a sequential cell beyond them stops the compile.
 `timescale 1ns / 10ps
 
 module DFFHQNx1_ASAP7_75t_R (
