@@ -96,6 +96,8 @@ module sec_gate_frozen_tb;
   reg [8*256-1:0] case_dir;
   reg [8*256-1:0] trace_path;
   integer trace_fd = 0;
+  integer file_check;
+  reg file_found;
 
   initial begin
     if (!$value$plusargs("case=%s", case_dir)) begin
@@ -104,6 +106,15 @@ module sec_gate_frozen_tb;
     end
     if (!$value$plusargs("trace=%s", trace_path)) begin
       $display("FAIL gate frozen: no +trace=<file>");
+      $finish;
+    end
+    file_check = $fopen({case_dir, "/mm.hex"}, "r");
+    if (file_check != 0) $fclose(file_check);
+    file_found = file_check != 0;
+    file_check = $fopen({case_dir, "/stream.hex"}, "r");
+    if (file_check != 0) $fclose(file_check);
+    if (!file_found || file_check == 0) begin
+      $display("FAIL gate frozen: no mm.hex or stream.hex in %0s", case_dir);
       $finish;
     end
     $readmemh({case_dir, "/mm.hex"}, mm_words);
