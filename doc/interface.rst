@@ -581,32 +581,94 @@ live window (offset ``0xD80``, see `Address map`_). ``STATUS.SET_READY`` and
 ``IRQ_STATUS.SET_READY`` flag it as `Exchange and link-wide TRACK entry
 (THP build)`_ gives.
 
-FEXT on the rebuilt partner sequence (THP build, planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-This section describes a change that the RTL and the reference model do not
-carry yet. Until it lands, FEXT in the THP build runs on u as given above.
+FEXT on the rebuilt partner sequence (THP build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In TRACK the through path carries ``u = (1 + B) v``, where v is the
 partner's precoded sequence and B its precoder set, but FEXT couples the
-partner's line signal v. A FEXT filter on u has to learn ``F / (1 + B)``, a
-tail that 16 lags cannot hold. The partner's set B of pair q is the
+partner's line signal v. A FEXT filter on u has to learn ``F / (1 + B)``,
+whose tail runs past the last lag. The partner's set B of pair q is the
 training feedback set ``Q_q`` that we computed ourselves, so we rebuild the
-partner's v from our own decisions with the precoder recursion::
+partner's v from our own decisions with the precoder recursion.
+
+Decision n is a TRACK decision if the state is TRACK in cycle
+``T0(n + 8) + 10``, the cycle in which the slicer picks its constellation.
+For a TRACK decision::
 
     w_q(n) = mod32(u_q(n) - sum_{k=1}^{24} Q_q[k-1] * w_q(n - k))    (Q5.5)
 
-computed as `Transmit`_ computes v, with the same one-cycle loop through
-tap 1, and with ``w_q`` taken as 0 before the first TRACK decision. FEXT
-and its adaptation then take w in place of u, and the timing detector keeps
-u. Because w is a 10-bit value and not a level, the short lags cannot be
-level tables. ``w_q(n)`` is registered in cycle ``T0(n + 8) + 12``, its
-product with a coefficient takes one more cycle, and the last FEXT add of
-the slicer is its second stage in ``T0(n + 8) + 9``. At 400 MBd the first
-lag that reaches it is therefore 4, so the THP build's FEXT moves to lags 4
-to 19: lag 4 as three product registers added in the second stage, lags 5
-to 19 as the transposed chain whose head enters the same stage. The FEXT
-window index becomes ``16 * (3 * p + s) + (l - 4)`` in that build.
+computed exactly in Q5.19 and truncated to Q5.5 before the modulo, as
+`Transmit`_ computes v. Every other decision has ``w_q(n) = 0``, and so does
+a decision before the first one after ``reset``, so the recursion enters
+TRACK with a history of zeros after any phase longer than 24 decisions. Taps
+2 to 24 are used as they stand in cycle ``T0(n + 8) + 10`` and tap 1 in
+``T0(n + 8) + 11``, which in TRACK is the frozen set.
+
+The rebuilt operand ``o_q(n)`` (Q7.5, 13 bits) is ``w_q(n)`` for a TRACK
+decision and ``32 * u_q(n)`` otherwise. Before TRACK the partner's precoder
+is cleared and its line carries the level itself (EQUALIZE and EXCHANGE),
+or we hold no set to rebuild with (IDLE with a set loaded over the
+management port), so FEXT keeps working on u there.
+
+Lags 2 and 3 stay level tables on u, and lags 4 to 17 take o::
+
+    fext_p(n) = sum_{q != p} ( sum_{l=2}^{3} X_pq[l-2] * u_q(n - l)
+                + sum_{l=4}^{17} (X_pq[l-2] * o_q(n - l) + 2^4) >>> 5 )
+    z_p(n)    = y_p(n) - fext_p(n)                     (Q16.14, exact)
+
+Each product on o is rounded back to the 14 fraction bits of the slicer,
+which is exact for ``32 * u``, and fits 26 bits (Q12.14). The tail of lags
+5 to 17 fits 30 bits (Q16.14) as before. The timing detector keeps u.
+
+The short lags can stay on u because ``u_q(n - l)`` differs from
+``w_q(n - l)`` only by the partner's feedback ``sum_k Q_q[k-1] * w_q(n - l - k)``,
+which lies on lags from ``l + 1`` on. Level tables on u at lags 2 and 3 and
+taps on w from lag 4 therefore cover the same signals as 16 taps on w, except
+for the feedback that falls past lag 17, and adaptation finds the
+coefficients that do it. Moving the first lag to 4 instead would drop the
+strongest FEXT lags altogether.
+
+Lag 4 is the first that w reaches. ``u_q(n)`` leaves the slicer in cycle
+``T0(n + 8) + 11``, the recursion closes through tap 1 in that cycle as the
+precoder does, with taps 2 to 24 summed in carry-save form one cycle ahead,
+and ``o_q(n)`` is registered in ``T0(n + 8) + 12``. Its product with a
+coefficient takes one more cycle, and the last FEXT add of the slicer is its
+second stage in ``T0(n + 8) + 9``. At 400 MBd ``o_q(n - 4)`` is registered
+in ``T0(n + 8) + 8``, just in time for a product register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lags
+     - Built as
+     - Coefficient used for decision n as it stands in cycle
+   * - 2
+     - level table on u, as in `Modulo slicer and unfolded decisions (THP build)`_
+     - ``T0(n + 8) + 8``
+   * - 3
+     - level table on u
+     - ``T0(n + 8) + 7``
+   * - 4
+     - three product registers per victim, added in the second stage
+     - ``T0(n + 8) + 8``
+   * - l from 5 to 17
+     - transposed chain over the three aggressors, its head entering the
+       second stage
+     - ``T0(n - l + 13) + 7``
+
+At 200 MBd the operand waits four cycles before the lag 4 products and five
+before the chain, so both keep the cycles of the table at either rate.
+
+A FEXT update of lag 4 or later takes ``X_ps[l-2] += d * Δ(o_q(n - l))``
+with P = 15 (one operand LSB of 2^-5 on one live LSB). Lags 2 and 3, the
+groups, the window index, the update timing and the swap at decision M are
+those of the build without the rebuild.
+
+The recursion is built (sec_fext_rebuild) and tested against the reference
+model, but the top does not route FEXT through it yet. Until it does, FEXT in
+the THP build runs on u at every lag as given in `Modulo slicer and unfolded
+decisions (THP build)`_, and the other tables of this specification describe
+that build.
 
 These unit boundaries differ from the DFE build. Everywhere else in
 `Unit boundaries`_ the THP build reads v for a transmit symbol and u for a

@@ -309,6 +309,11 @@
 `define SEC_FOLD_COUNT_MAX   2
 `define SEC_UNFOLD_W         8
 
+// THP build: FEXT on the rebuilt partner sequence
+`define SEC_FEXT_OPERAND_W   13
+`define SEC_FEXT_REBUILT_LAG 4
+`define SEC_STEP_P_FEXT_THP  15
+
 // THP build: training feedback filter, exchange and link
 `define SEC_TFB_NINE_W       23
 `define SEC_TFB_DITHER_W     20

@@ -6,6 +6,7 @@ THP_TX_RTL  := rtl/sec_txhist.v rtl/sec_thp.v rtl/sec_thp_csa.v rtl/checkers/sec
                rtl/checkers/sec_thp_chk.sv
 THP_PY      := dv/unit/thp/thp_ref.py dv/unit/thp/precoder_case.py dv/model/params.py
 THP_RAND    := +verilator+rand+reset+2
+THP_REBUILD_RTL := rtl/sec_fext_rebuild.v rtl/sec_thp_csa.v
 THP_PRECODER_CASES := random_400 random_200 peak_400 peak_200
 
 TESTS += thp_lint thp_ref $(addprefix thp_precoder_,$(THP_PRECODER_CASES)) thp_precoder_full_400
@@ -21,6 +22,7 @@ test-thp_lint:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext -GTHP=1 $(filter %.v,$(FEXT_RTL))
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext -GTHP=1 -GTAPS=6 -GPRE=3 \
 	  -GSWAP_SPAN=24 $(filter %.v,$(FEXT_RTL))
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext_rebuild $(THP_REBUILD_RTL)
 
 # The reference against the datapath model's precoder and slicer
 .PHONY: test-thp_ref
@@ -140,3 +142,27 @@ test-thp_train_fb_$(1): $(THP_DIR)/train_fb/Vtb_train_fb dv/unit/thp/train_fb_ca
 endef
 $(eval $(call THP_TRAIN_FB_TEST,400,81))
 $(eval $(call THP_TRAIN_FB_TEST,200,82))
+
+# The partner's precoded sequence rebuilt from our decisions for FEXT, and the
+# FEXT it leaves on the long cable against the floating-point twin
+TESTS += thp_rebuild_400 thp_rebuild_200 thp_rebuild_residual
+
+$(THP_DIR)/rebuild/Vtb_fext_rebuild: dv/unit/thp/tb_fext_rebuild.sv $(THP_REBUILD_RTL) rtl/sec_defs.vh
+	@mkdir -p $(THP_DIR)
+	flock $(THP_DIR)/.lock_rebuild $(VERILATOR) $(THP_VFLAGS) --top-module tb_fext_rebuild \
+	  -Mdir $(THP_DIR)/rebuild dv/unit/thp/tb_fext_rebuild.sv $(THP_REBUILD_RTL)
+
+define THP_REBUILD_TEST
+.PHONY: test-thp_rebuild_$(1)
+test-thp_rebuild_$(1): $(THP_DIR)/rebuild/Vtb_fext_rebuild dv/unit/thp/rebuild_case.py dv/model/fext_thp.py
+	cd dv/unit/thp && $(PYTHON) rebuild_case.py --case rebuild_$(1) --seed $(2) \
+	  --out $(abspath $(THP_DIR))/rebuild_$(1).txt
+	$(THP_DIR)/rebuild/Vtb_fext_rebuild $(THP_RAND) +verilator+seed+$(2) \
+	  +case=$(THP_DIR)/rebuild_$(1).txt
+endef
+$(eval $(call THP_REBUILD_TEST,400,91))
+$(eval $(call THP_REBUILD_TEST,200,92))
+
+.PHONY: test-thp_rebuild_residual
+test-thp_rebuild_residual:
+	$(PYTHON) -m dv.model.fext_thp --cable long --rate 400
