@@ -97,6 +97,16 @@ Unit tests
        build, the locked shadow precoder window, the swap at TRACK entry and
        its cancellation by INIT (``csr_arm``, ``csr_thp_arm``)
      - in place
+   * - rebuilt partner sequence (THP build)
+     - the recursion on the long cable's partner set gives the partner's v
+       back, then sets with peak and large first taps, set words changing
+       under running decisions, TRACK left and entered, a reset in mid-run,
+       32 u outside TRACK, both rates (``thp_rebuild_400``,
+       ``thp_rebuild_200``); the FEXT left by the least-squares set on the
+       rebuilt operand within 0.5 dB of the floating-point twin on the long
+       cable at 400 MBd, and more than 10 dB below a FEXT that drops lags 2
+       and 3 (``thp_rebuild_residual``)
+     - in place, not yet routed to FEXT at the top
    * - refusals and lock
      - a ``CTRL`` write changing RATE around a swap refused with nothing
        changed (``csr_rate_swap``); no lock at 2,500 and 5,000 ppm at both

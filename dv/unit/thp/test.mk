@@ -6,7 +6,7 @@ THP_TX_RTL  := rtl/sec_txhist.v rtl/sec_thp.v rtl/sec_thp_csa.v rtl/checkers/sec
                rtl/checkers/sec_thp_chk.sv
 THP_PY      := dv/unit/thp/thp_ref.py dv/unit/thp/precoder_case.py dv/model/params.py
 THP_RAND    := +verilator+rand+reset+2
-THP_REBUILD_RTL := rtl/sec_fext_rebuild.v rtl/sec_thp_csa.v
+THP_REBUILD_RTL := rtl/sec_fext_rebuild.v rtl/sec_thp_csa.v rtl/checkers/sec_fext_rebuild_chk.sv
 THP_PRECODER_CASES := random_400 random_200 peak_400 peak_200
 
 TESTS += thp_lint thp_ref $(addprefix thp_precoder_,$(THP_PRECODER_CASES)) thp_precoder_full_400
@@ -22,7 +22,7 @@ test-thp_lint:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext -GTHP=1 $(filter %.v,$(FEXT_RTL))
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext -GTHP=1 -GTAPS=6 -GPRE=3 \
 	  -GSWAP_SPAN=24 $(filter %.v,$(FEXT_RTL))
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext_rebuild $(THP_REBUILD_RTL)
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module sec_fext_rebuild $(filter %.v,$(THP_REBUILD_RTL))
 
 # The reference against the datapath model's precoder and slicer
 .PHONY: test-thp_ref
