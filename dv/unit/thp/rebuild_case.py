@@ -40,6 +40,8 @@ class Case:
         self.set = np.zeros((PAIRS, THP_TAPS), dtype=np.int64)
         self.cycles = []
         self.writes = {}
+        self.partner_line = None
+        self.partner_cycles = []
 
     # Sets
     def long_cable(self):
@@ -99,13 +101,14 @@ class Case:
                  for _ in range(PAIRS)] for _ in range(count)]
 
     def unfolded_precoded(self, count, taps):
-        """u = a + 32 k of a partner that precodes with taps from an empty history."""
+        """u = a + 32 k and v of a partner that precodes with taps from an empty history."""
         levels = 2 * np.array([[self.rng.randrange(16) for _ in range(PAIRS)] for _ in range(count)]) - 15
-        result = np.zeros((count, PAIRS), dtype=np.int64)
+        unfolded = np.zeros((count, PAIRS), dtype=np.int64)
+        line = np.zeros((count, PAIRS), dtype=np.int64)
         for q in range(PAIRS):
-            _, counts = precode(levels[:, q], taps[q])
-            result[:, q] = levels[:, q] + 32 * counts
-        return result.tolist()
+            line[:, q], counts = precode(levels[:, q], taps[q])
+            unfolded[:, q] = levels[:, q] + 32 * counts
+        return unfolded.tolist(), line
 
     # Plan
     # Decisions keep the cadence of the rate throughout, because a gap
@@ -119,7 +122,10 @@ class Case:
         partner = self.long_cable()
         self.load_running(partner)
         self.enter_track()
-        self.decisions(1500, 1, self.unfolded_precoded(1500, partner))
+        unfolded, self.partner_line = self.unfolded_precoded(1500, partner)
+        first = len(self.cycles)
+        self.decisions(1500, 1, unfolded)
+        self.partner_cycles = [c for c in range(first, len(self.cycles)) if self.cycles[c]["valid"]]
 
         # Retrain, then sets with peak and large first taps on random u
         for _ in range(3):
@@ -177,6 +183,9 @@ class Case:
 
     def write(self, path):
         expected = self.expect()
+        rebuilt = np.array([expected[c + 1] for c in self.partner_cycles])
+        if not np.array_equal(rebuilt, self.partner_line):
+            raise SystemExit("the model's rebuild misses the partner's v on the long cable set")
         tracked = sum(1 for c, row in enumerate(self.cycles) if row["valid"] and self.cycles[c - 1]["track"])
         lines = [f"# sec_fext_rebuild case, rate {'200' if self.rate else '400'} MBd, "
                  f"{len(expected)} decisions, {tracked} in TRACK"]
