@@ -1,20 +1,20 @@
 [tasks]
-bmc
-bmc_product
+prove
+prove_product
 cover
 
 [options]
-~cover: mode bmc
-~cover: depth 40
+~cover: mode prove
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
-~bmc_product: read_slang -I . --top sec_cancel_chain_formal sec_cancel_chain.v sec_cancel_tap.v sec_cancel_chain_formal.sv
-bmc_product: read_slang -I . -G PRODUCT_REG=1 --top sec_cancel_chain_formal sec_cancel_chain.v sec_cancel_tap.v sec_cancel_chain_formal.sv
+~prove_product: read_slang -I . --top sec_cancel_chain_formal sec_cancel_chain.v sec_cancel_tap.v sec_cancel_chain_formal.sv
+prove_product: read_slang -I . -G PRODUCT_REG=1 --top sec_cancel_chain_formal sec_cancel_chain.v sec_cancel_tap.v sec_cancel_chain_formal.sv
 prep -top sec_cancel_chain_formal
 
 [files]

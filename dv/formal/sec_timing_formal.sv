@@ -1,4 +1,4 @@
-// Formal harness for the timing loop integrator: it saturates to its exact value
+// Formal harness for the timing loop: the integrator saturates to its exact value, the lock average never wraps
 `include "sec_defs.vh"
 
 module sec_timing_formal (
@@ -7,6 +7,9 @@ module sec_timing_formal (
 
   localparam INT_W = `SEC_TIMING_INT_W;
   localparam Z_W = `SEC_TIMING_Z_W;
+  localparam LEAK = `SEC_TIMING_LOCK_LEAK;
+  localparam AVG_W = Z_W + LEAK;
+  localparam W = AVG_W + 2;
 
   // Inputs are left open and so free in every cycle
   sec_timing #(.THP(0)) dut (.clk(clk));
@@ -39,5 +42,13 @@ module sec_timing_formal (
   end
 
   always @(*) if (checked && !reset_last) assert (dut.ovf_timing == event_last);
+
+  // Lock average, S + z - (S >>> leak) in a width that cannot wrap
+  wire signed [W-1:0] average_wide = $signed(dut.average_reg);
+  wire signed [W-1:0] average_exact = average_wide + $signed(dut.loop_input_reg) - (average_wide >>> LEAK);
+
+  always @(*)
+    if (checked && dut.run && dut.take)
+      assert ($signed(dut.average_next) == average_exact);
 
 endmodule
