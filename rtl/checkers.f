@@ -12,5 +12,6 @@ rtl/checkers/sec_slicer_bank_chk.sv
 rtl/checkers/sec_adapt_chk.sv
 rtl/checkers/sec_adapt_group_chk.sv
 rtl/checkers/sec_train_chk.sv
+rtl/checkers/sec_train_monitor_chk.sv
 rtl/checkers/sec_timing_chk.sv
 rtl/checkers/sec_diag_chk.sv

@@ -18,7 +18,9 @@ module sec_diag_chk (
     input logic       take_last,
     input logic [8:0] count,
     input logic [2:0] queue_count,
-    input logic [2:0] queue_claimed
+    input logic [2:0] queue_claimed,
+    input logic       send_start,
+    input logic [6:0] packet_words
 );
 
   localparam logic [2:0] QUEUE_DEPTH = 3'd4;
@@ -69,6 +71,35 @@ module sec_diag_chk (
       m_diag_valid && m_diag_endofpacket |-> beats == 8'((count + 9'd3) >> 2));
   a_valid_in_busy :
   assert property (@(posedge clk) disable iff (reset) m_diag_valid |-> capture_busy);
+
+  // Packet progress
+  // The source proof allows at most six cycles without a beat while ready
+  // stays high, so the n + 1 beats of a packet of n words end within
+  // 7 * (n + 1) such cycles.
+  logic sending;
+  logic [6:0] words_held;
+  logic [9:0] ready_run;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      sending <= 1'b0;
+      words_held <= '0;
+      ready_run <= '0;
+    end else begin
+      if (send_start) begin
+        sending <= 1'b1;
+        words_held <= packet_words;
+      end
+      if (m_diag_valid && m_diag_endofpacket) sending <= 1'b0;
+      if (sending && m_diag_ready && !(m_diag_valid && m_diag_endofpacket))
+        ready_run <= ready_run + 1'b1;
+      else ready_run <= '0;
+    end
+  end
+
+  a_packet_progress :
+  assert property (@(posedge clk) disable iff (reset)
+      ready_run < 10'd7 * ({3'd0, words_held} + 10'd1));
 
   // Source queue
   a_queue_room :
@@ -178,5 +209,7 @@ bind sec_diag sec_diag_chk u_diag_chk (
     .take_last           (take_last),
     .count               (count_reg),
     .queue_count         (u_source.count_reg),
-    .queue_claimed       (u_source.claimed_reg)
+    .queue_claimed       (u_source.claimed_reg),
+    .send_start          (send_start_reg),
+    .packet_words        (packet_words)
 );

@@ -5,23 +5,24 @@
 module sec_timing_chk #(
     parameter Z_W = `SEC_TIMING_Z_W
 ) (
-    input logic                         clk,
-    input logic                         reset,
-    input logic                         cfg_master,
-    input logic [     `SEC_PHASE_W-1:0] cfg_phase_master,
-    input logic                         run,
-    input logic                         take,
-    input logic                         closed,
-    input logic                         timing_started,
-    input logic [`SEC_TIMING_INT_W-1:0] integrator,
-    input logic [              Z_W-1:0] loop_input,
-    input logic [`SEC_TIMING_ACC_W-1:0] integral,
-    input logic                         in_window,
-    input logic [                 12:0] count,
-    input logic [     `SEC_PHASE_W-1:0] phase_code,
-    input logic                         timing_lock,
-    input logic                         lock_lost,
-    input logic                         ovf_timing
+    input logic                                 clk,
+    input logic                                 reset,
+    input logic                                 cfg_master,
+    input logic [             `SEC_PHASE_W-1:0] cfg_phase_master,
+    input logic                                 run,
+    input logic                                 take,
+    input logic                                 closed,
+    input logic                                 timing_started,
+    input logic [        `SEC_TIMING_INT_W-1:0] integrator,
+    input logic [                      Z_W-1:0] loop_input,
+    input logic [Z_W+`SEC_TIMING_LOCK_LEAK-1:0] average,
+    input logic [        `SEC_TIMING_ACC_W-1:0] integral,
+    input logic                                 in_window,
+    input logic [                         12:0] count,
+    input logic [             `SEC_PHASE_W-1:0] phase_code,
+    input logic                                 timing_lock,
+    input logic                                 lock_lost,
+    input logic                                 ovf_timing
 );
 
   localparam logic [12:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
@@ -128,6 +129,23 @@ module sec_timing_chk #(
       run && take && integrator_clips
   ));
 
+  // Lock average: S + z - (S >>> leak), which never wraps
+  localparam LEAK = `SEC_TIMING_LOCK_LEAK;
+  localparam AVG_W = Z_W + LEAK;
+
+  logic signed [AVG_W+1:0] average_wide;
+  logic signed [AVG_W+1:0] average_exact;
+
+  assign average_wide = (AVG_W + 2)'($signed(average));
+  assign average_exact = average_wide + (AVG_W + 2)'($signed(loop_input)) - (average_wide >>> LEAK);
+
+  a_average_exact :
+  assert property (@(posedge clk) disable iff (reset) run && take |=> (AVG_W + 2)'($signed(
+      average
+  )) == $past(
+      average_exact
+  ));
+
   a_lost_pulse :
   assert property (@(posedge clk) disable iff (reset) lock_lost |=> !lock_lost);
 
@@ -146,6 +164,7 @@ bind sec_timing sec_timing_chk #(
     .timing_started(timing_started),
     .integrator(integrator_reg),
     .loop_input(loop_input_reg),
+    .average(average_reg),
     .integral(integral_reg),
     .in_window(in_window),
     .count(count_reg),
