@@ -2,7 +2,8 @@
 TRAIN_DIR    := $(BUILD)/train
 TRAIN_VFLAGS := --binary --timing --assert -Irtl -Wno-lint -Wno-style -j $(JOBS) \
                 --x-assign unique --x-initial unique
-TRAIN_RTL    := rtl/sec_train.v rtl/sec_train_monitor.v rtl/checkers/sec_train_chk.sv
+TRAIN_RTL    := rtl/sec_train.v rtl/sec_train_monitor.v rtl/checkers/sec_train_chk.sv \
+                rtl/checkers/sec_train_monitor_chk.sv
 TRAIN_PY     := dv/unit/train/train_case.py dv/unit/train/train_ref.py dv/model/params.py \
                 dv/model/sequencer.py
 TRAIN_RAND   := +verilator+rand+reset+2
