@@ -4,11 +4,8 @@
 // Every entry of the group read gets d times the dithered step of its own
 // regressor x, saturated to the live width, and the result is registered as
 // the group write of the next cycle. A clear writes zero to the whole group
-// instead, for INIT. Past STEP_POINT the step is (x + (rho mod 2^k)) >>> k with
-// k = shift - STEP_POINT, which we form as (x >>> k) plus the carry out of bit
-// k - 1 of x + rho, so the dither only adds a carry-in to the coefficient add.
-// Above the regressor's own bits that carry only depends on its sign and on
-// the dither, so each entry adds just SYM_W bits and the rest is shared.
+// instead, for INIT. Past STEP_POINT the dither enters the add as a carry-in
+// from sec_dither_carry.
 module sec_adapt_group #(
     parameter ENTRIES    = `SEC_ECHO_TAPS / `SEC_UPDATE_GROUPS,
     parameter TAPS       = `SEC_ECHO_TAPS,
@@ -40,39 +37,24 @@ module sec_adapt_group #(
 
   // Dither span: the largest k of a shift below 31
   localparam FINE_W = `SEC_STEP_FINEST - STEP_POINT;
-  localparam LOW_W = (FINE_W < SYM_W) ? FINE_W : SYM_W;
-  localparam [31:0] POINT_WORD = STEP_POINT;
-  localparam [4:0] POINT = POINT_WORD[4:0];
-  localparam [4:0] STOP = `SEC_STEP_STOP;
 
-  // Dither word, used by every update with a shift past the point
-  wire    [FINE_W-1:0] dither;
-  wire                 dithered = (shift > POINT) && (shift != STOP);
-  wire    [       4:0] fine_shift = shift - POINT;
+  // Dither word and carries, used by every update with a shift past the point
+  wire [FINE_W-1:0] dither;
+  wire dithered;
+  wire [ENTRIES-1:0] carries;
 
-  // Carry past bit LOW_W - 1: a positive regressor passes its low carry on
-  // only while the dither bits above are all ones, a negative one passes it
-  // or any dither one above.
-  reg     [      31:0] high_all;
-  reg     [      31:0] high_any;
-  integer              k;
-  integer              b;
-
-  always @* begin
-    high_all = 32'd0;
-    high_any = 32'd0;
-    for (k = LOW_W + 1; k <= FINE_W; k = k + 1) begin
-      high_all[k] = 1'b1;
-      for (b = LOW_W; b < k; b = b + 1) begin
-        high_all[k] = high_all[k] & dither[b];
-        high_any[k] = high_any[k] | dither[b];
-      end
-    end
-  end
-
-  wire beyond = {27'd0, fine_shift} > LOW_W;
-  wire beyond_all = high_all[fine_shift];
-  wire beyond_any = high_any[fine_shift];
+  sec_dither_carry #(
+      .ENTRIES(ENTRIES),
+      .SYM_W  (SYM_W),
+      .POINT  (STEP_POINT),
+      .FINE_W (FINE_W)
+  ) u_carry (
+      .shift    (shift),
+      .dither   (dither),
+      .regressor(regressor),
+      .dithered (dithered),
+      .carry    (carries)
+  );
 
   sec_dither #(
       .INDEX(DITHER),
@@ -99,17 +81,7 @@ module sec_adapt_group #(
     for (i = 0; i < ENTRIES; i = i + 1) begin : g_entry
       wire signed [STEP_W-1:0] scaled = {regressor[i*SYM_W+:SYM_W], {STEP_POINT{1'b0}}};
       wire signed [STEP_W-1:0] step = scaled >>> shift;
-      wire [LOW_W-1:0] low = regressor[i*SYM_W+:LOW_W];
-      wire negative_x = regressor[i*SYM_W+SYM_W-1];
-      wire [LOW_W:0] low_sum = {1'b0, low} + {1'b0, dither[LOW_W-1:0]};
-      wire [31:0] carries = {
-        {(31 - LOW_W) {1'b0}},
-        low_sum[LOW_W],
-        low_sum[LOW_W-1:1] ^ low[LOW_W-1:1] ^ dither[LOW_W-1:1],
-        1'b0
-      };
-      wire carry_high = negative_x ? (low_sum[LOW_W] | beyond_any) : (low_sum[LOW_W] & beyond_all);
-      wire carry = dithered && (beyond ? carry_high : carries[fine_shift]);
+      wire carry = carries[i];
       // The carry-in slot of the wide add is not part of the result
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SUM_W:0] partial_wide;

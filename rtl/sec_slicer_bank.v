@@ -6,9 +6,8 @@
 // Taps 5 and up form their products when a decision arrives and sum them in
 // a transposed chain, so the chain head carries the tail for decision n once
 // decision n-5 has been absorbed. Every tap of an update shares one dither
-// word, and its carry enters the coefficient add with the sign's carry-in.
-// As in sec_adapt_group, each tap adds only its level bits to the dither and
-// takes the carry past them from terms the taps share.
+// word, and its carry from sec_dither_carry enters the coefficient add with
+// the sign's carry-in.
 
 `include "sec_defs.vh"
 
@@ -61,9 +60,6 @@ module sec_slicer_bank #(
 
   // Dither span: the largest k of a shift below 31
   localparam FINE_W = `SEC_STEP_FINEST - UPDATE_POINT;
-  localparam [31:0] POINT_WORD = UPDATE_POINT;
-  localparam [4:0] POINT = POINT_WORD[4:0];
-  localparam LOW_W = (FINE_W < LEVEL_W) ? FINE_W : LEVEL_W;
 
   function automatic [TABLE_W-1:0] odd_multiples;
     input [COEF_W-1:0] multiplicand;
@@ -97,10 +93,23 @@ module sec_slicer_bank #(
   reg [TAIL_W-1:0] hold2_next;
   reg [COEF_W-1:0] rd_data_next;
 
-  // Dither word, used by every update with a shift past the point
+  // Dither word and carries, used by every update with a shift past the point
   wire [FINE_W-1:0] dither;
-  wire dithered = (upd_shift > POINT) && (upd_shift != `SEC_STEP_STOP);
-  wire [4:0] fine_shift = upd_shift - POINT;
+  wire dithered;
+  wire [DFE_TAPS-1:0] carries;
+
+  sec_dither_carry #(
+      .ENTRIES(DFE_TAPS),
+      .SYM_W  (LEVEL_W),
+      .POINT  (UPDATE_POINT),
+      .FINE_W (FINE_W)
+  ) u_carry (
+      .shift    (upd_shift),
+      .dither   (dither),
+      .regressor(upd_levels),
+      .dithered (dithered),
+      .carry    (carries)
+  );
 
   sec_dither #(
       .INDEX(DITHER),
@@ -112,32 +121,7 @@ module sec_slicer_bank #(
       .word   (dither)
   );
 
-  // Carry past bit LOW_W - 1 for a positive and a negative level
-  reg     [31:0] high_all;
-  reg     [31:0] high_any;
-  integer        b;
-  integer        top;
-
-  always @* begin
-    high_all = 32'd0;
-    high_any = 32'd0;
-    for (top = LOW_W + 1; top <= FINE_W; top = top + 1) begin
-      high_all[top] = 1'b1;
-      for (b = LOW_W; b < top; b = b + 1) begin
-        high_all[top] = high_all[top] & dither[b];
-        high_any[top] = high_any[top] | dither[b];
-      end
-    end
-  end
-
-  wire beyond = {27'd0, fine_shift} > LOW_W;
-  wire beyond_all = high_all[fine_shift];
-  wire beyond_any = high_any[fine_shift];
-
   integer k;
-  reg [LOW_W-1:0] low;
-  reg [LOW_W:0] low_sum;
-  reg [31:0] carries;
   reg carry;
   reg signed [STEP_W-1:0] step;
   reg [SUM_W-1:0] addend;
@@ -153,26 +137,12 @@ module sec_slicer_bank #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Live bank: initialization, swap, then in-place update
-  // The step past the point is (x >>> k) plus the carry out of bit k - 1 of
-  // x + rho. A subtraction takes the complement of that carry as its carry-in.
+  // A subtraction takes the complement of the dither carry as its carry-in.
   always @* begin
     live_next = live_reg;
     saturated = 1'b0;
     for (k = 0; k < DFE_TAPS; k = k + 1) begin
-      low = upd_levels[k*LEVEL_W+:LOW_W];
-      low_sum = {1'b0, low} + {1'b0, dither[LOW_W-1:0]};
-      carries = {
-        {(31 - LOW_W) {1'b0}},
-        low_sum[LOW_W],
-        low_sum[LOW_W-1:1] ^ low[LOW_W-1:1] ^ dither[LOW_W-1:1],
-        1'b0
-      };
-      if (beyond) begin
-        if (upd_levels[k*LEVEL_W+LEVEL_W-1]) carry = dithered && (low_sum[LOW_W] || beyond_any);
-        else carry = dithered && low_sum[LOW_W] && beyond_all;
-      end else begin
-        carry = dithered && carries[fine_shift];
-      end
+      carry = carries[k];
       step = {upd_levels[k*LEVEL_W+:LEVEL_W], {UPDATE_POINT{1'b0}}};
       step = step >>> upd_shift;
       upd_step[k*STEP_W+:STEP_W] = step;

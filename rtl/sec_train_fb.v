@@ -47,10 +47,12 @@ module sec_train_fb #(
   localparam SUM_W = LIVE_W + 2;
   localparam FINE_W = 30 - POINT;
   localparam [4:0] STOP = `SEC_STEP_STOP;
-  localparam [4:0] POINT_SHIFT = POINT;
+  localparam NINE_LEVEL_W = 5;
+  localparam NINE_STEP_W = NINE_LEVEL_W + POINT;
+  localparam signed [NINE_LEVEL_W-1:0] NINE_LEVEL = 5'sd9;
+  localparam signed [NINE_LEVEL_W-1:0] MINUS_NINE_LEVEL = -5'sd9;
   localparam integer SEED = (`SEC_TFB_DITHER_SEED * (`SEC_TFB_DITHER_INDEX + PAIR + 1)) % (1 << 20);
   localparam [DITHER_W-1:0] DITHER_RESET = SEED[DITHER_W-1:0];
-  localparam signed [SUM_W-1:0] NINE = 9;
   localparam signed [SUM_W-1:0] SUM_MAX = 2 ** (LIVE_W - 1) - 1;
   localparam signed [SUM_W-1:0] SUM_MIN = -(2 ** (LIVE_W - 1));
 
@@ -101,33 +103,37 @@ module sec_train_fb #(
   end
 
   // Dithered steps for the regressors +9 and -9
-  // The dither adds below the step's LSB before the floor, so the expected
-  // step is exact at every shift past the regressor's point.
   wire update = upd_en && equalize_reg && upd_shift != STOP;
-  wire dithered = update && upd_shift > POINT_SHIFT;
+  wire past_point;
+  wire [1:0] carries;
 
-  reg [FINE_W-1:0] dither_mask;
-  reg signed [SUM_W-1:0] dither_value;
-  reg signed [SUM_W-1:0] step_positive;
-  reg signed [SUM_W-1:0] step_negative;
+  sec_dither_carry #(
+      .ENTRIES(2),
+      .SYM_W  (NINE_LEVEL_W),
+      .POINT  (POINT),
+      .FINE_W (FINE_W)
+  ) u_carry (
+      .shift    (upd_shift),
+      .dither   (dither_reg[FINE_W-1:0]),
+      .regressor({MINUS_NINE_LEVEL, NINE_LEVEL}),
+      .dithered (past_point),
+      .carry    (carries)
+  );
+
+  wire signed [NINE_STEP_W-1:0] base_positive = {NINE_LEVEL, {POINT{1'b0}}};
+  wire signed [NINE_STEP_W-1:0] base_negative = {MINUS_NINE_LEVEL, {POINT{1'b0}}};
+  wire signed [NINE_STEP_W-1:0] step_positive = base_positive >>> upd_shift;
+  wire signed [NINE_STEP_W-1:0] step_negative = base_negative >>> upd_shift;
 
   always @* begin
-    dither_mask = {FINE_W{1'b0}};
-    if (upd_shift > POINT_SHIFT) dither_mask = ~({FINE_W{1'b1}} << (upd_shift - POINT_SHIFT));
-    dither_value = $signed({{(SUM_W - FINE_W) {1'b0}}, dither_reg[FINE_W-1:0] & dither_mask});
-    if (upd_shift > POINT_SHIFT) begin
-      step_positive = (NINE + dither_value) >>> (upd_shift - POINT_SHIFT);
-      step_negative = (dither_value - NINE) >>> (upd_shift - POINT_SHIFT);
-    end else begin
-      step_positive = NINE <<< (POINT_SHIFT - upd_shift);
-      step_negative = -(NINE <<< (POINT_SHIFT - upd_shift));
-    end
-    dither_next = dithered ? advance(dither_reg) : dither_reg;
+    dither_next = (update && past_point) ? advance(dither_reg) : dither_reg;
   end
 
   // Live bank: initialization, then in-place update
+  // A subtraction takes the complement of the dither carry as its carry-in.
   integer k;
-  reg signed [SUM_W-1:0] step;
+  reg signed [NINE_STEP_W-1:0] step;
+  reg carry;
   reg [SUM_W-1:0] addend;
   reg signed [SUM_W-1:0] sum;
 
@@ -138,11 +144,17 @@ module sec_train_fb #(
     live_next = live_reg;
     clipped   = {TAPS{1'b0}};
     for (k = 0; k < TAPS; k = k + 1) begin
-      step   = (cfg_rate ? signs[k+2] : signs[k+3]) ? step_negative : step_positive;
-      addend = step;
+      if (cfg_rate ? signs[k+2] : signs[k+3]) begin
+        step  = step_negative;
+        carry = carries[1];
+      end else begin
+        step  = step_positive;
+        carry = carries[0];
+      end
+      addend = {{(SUM_W - NINE_STEP_W) {step[NINE_STEP_W-1]}}, step};
       if (upd_negative) addend = ~addend;
       sum = $signed({{(SUM_W - LIVE_W) {live_reg[k*LIVE_W+LIVE_W-1]}}, live_reg[k*LIVE_W+:LIVE_W]})
-          + $signed(addend) + $signed({{(SUM_W - 1) {1'b0}}, upd_negative});
+          + $signed(addend) + $signed({{(SUM_W - 1) {1'b0}}, upd_negative ^ carry});
       if (init) begin
         live_next[k*LIVE_W+:LIVE_W] = {LIVE_W{1'b0}};
       end else if (update) begin

@@ -15,9 +15,9 @@ ffe: depth 3
 smtbmc yices
 
 [script]
-group: read_slang -I . --top sec_adapt_group_formal sec_adapt_group.v sec_dither.v sec_saturation_check.sv sec_adapt_group_formal.sv
+group: read_slang -I . --top sec_adapt_group_formal sec_adapt_group.v sec_dither.v sec_dither_carry.v sec_saturation_check.sv sec_adapt_group_formal.sv
 ffe: read_slang -I . --top sec_ffe_pair_formal sec_ffe_pair.v sec_dither.v sec_saturation_check.sv sec_ffe_pair_formal.sv
-dfe: read_slang -I . --top sec_slicer_bank_formal sec_slicer_bank.v sec_dither.v sec_saturation_check.sv sec_slicer_bank_formal.sv
+dfe: read_slang -I . --top sec_slicer_bank_formal sec_slicer_bank.v sec_dither.v sec_dither_carry.v sec_saturation_check.sv sec_slicer_bank_formal.sv
 timing: read_slang -I . --top sec_timing_formal sec_timing.v sec_saturation_check.sv sec_timing_formal.sv
 ingress: read_slang -I . --top sec_ingress_formal sec_ingress.v sec_saturation_check.sv sec_ingress_formal.sv
 regs: read_slang -I . --top sec_csr_regs_formal sec_csr_regs.v sec_saturation_check.sv sec_csr_regs_formal.sv
@@ -32,6 +32,7 @@ regs: prep -top sec_csr_regs_formal
 ../../rtl/sec_defs.vh
 ../../rtl/sec_adapt_group.v
 ../../rtl/sec_dither.v
+../../rtl/sec_dither_carry.v
 ../../rtl/sec_ffe_pair.v
 ../../rtl/sec_slicer_bank.v
 ../../rtl/sec_timing.v

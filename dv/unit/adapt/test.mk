@@ -4,7 +4,7 @@ ADAPT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Irtl -Idv/unit/a
                 -Wno-style -j 4 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 ADAPT_RTL    := rtl/sec_adapt.v rtl/sec_adapt_ctl.v rtl/sec_adapt_error.v rtl/sec_adapt_group.v rtl/sec_dither.v \
-                rtl/checkers/sec_adapt_chk.sv rtl/checkers/sec_adapt_group_chk.sv
+                rtl/sec_dither_carry.v rtl/checkers/sec_adapt_chk.sv rtl/checkers/sec_adapt_group_chk.sv
 ADAPT_TB     := dv/unit/adapt/tb_adapt.sv dv/unit/adapt/adapt_ref.svh dv/unit/adapt/adapt_stim.svh
 ADAPT_RAND   := +verilator+rand+reset+2
 
@@ -61,7 +61,7 @@ $(eval $(call ADAPT_TEST,adapt_filtered_200,small,58,+rate=1 +mode=filtered +bea
 
 # Finest gear with the smallest regressor of each build: one full period of
 # the dither word, with the total change held against 2^-30 times the regressor
-STEP_RTL := rtl/sec_adapt_group.v rtl/sec_dither.v rtl/sec_ffe_pair.v rtl/sec_slicer_bank.v
+STEP_RTL := rtl/sec_adapt_group.v rtl/sec_dither.v rtl/sec_dither_carry.v rtl/sec_ffe_pair.v rtl/sec_slicer_bank.v
 
 TESTS += step_finest_dfe step_finest_thp
 

@@ -3,8 +3,8 @@ SLICER_DIR    := $(BUILD)/slicer
 SLICER_VFLAGS := --binary --timing --assert -Irtl -Wno-lint -Wno-style -j $(JOBS) \
                  --x-assign unique --x-initial unique
 SLICER_RTL    := rtl/sec_slicer.v rtl/sec_slicer_bank.v rtl/sec_slicer_lane.v \
-                 rtl/sec_slicer_term.v rtl/sec_slicer_modulo.v rtl/sec_dither.v rtl/sec_train_fb.v \
-                 rtl/checkers/sec_slicer_chk.sv rtl/checkers/sec_slicer_bank_chk.sv
+                 rtl/sec_slicer_term.v rtl/sec_slicer_modulo.v rtl/sec_dither.v rtl/sec_dither_carry.v \
+                 rtl/sec_train_fb.v rtl/checkers/sec_slicer_chk.sv rtl/checkers/sec_slicer_bank_chk.sv
 SLICER_PY     := dv/unit/slicer/slicer_case.py dv/unit/slicer/slicer_ref.py dv/model/params.py
 SLICER_RAND   := +verilator+rand+reset+2
 SLICER_CASES  := pam16_400 pam16_200 pam2_400 pam2_200 full_400 full_200 reset_400 reset_200 \
