@@ -92,7 +92,9 @@ def invert_condition(code):
 
 def off_by_one(code):
     start = rhs_start(code)
-    for match in outside_brackets(code[start:], rf"(\d+)'([dh])([0-9a-fA-F_]+)|`SEC_[A-Za-z0-9_]+|(?<![\w'.])(\d+)(?![\w'])"):
+    pattern = (rf"(\d+)'([dh])([0-9a-fA-F_]+)|`SEC_[A-Za-z0-9_]+|(?<![\w'.])(\d+)(?![\w'])|"
+               rf"(?<![\w`'.])[A-Z][A-Z0-9_]*(?![\w'(\[])")
+    for match in outside_brackets(code[start:], pattern):
         at, end = start + match.start(), start + match.end()
         if match.group(1):
             width, base, digits = int(match.group(1)), match.group(2), match.group(3)
@@ -144,17 +146,32 @@ def flip_reset_value(code):
     return match.group(1) + new + ";"
 
 
+def condition_end(code):
+    """End of the condition of a line that starts with if (, else 0."""
+    match = re.match(r"\s*if \(", code)
+    if not match:
+        return 0
+    depth = 0
+    for at in range(match.end() - 1, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[at], 0)
+        if depth == 0:
+            return at + 1
+    return 0
+
+
 def register_to_next(code, nexts, targets):
-    start = rhs_start(code)
-    if re.match(r"\s*if \(", code):
-        start = 0
-    for match in re.finditer(rf"\b({IDENT})_reg\b", code[start:]):
-        # x_next = f(x_reg) would become a loop through x_next itself
-        if match.group(1) in targets:
-            continue
-        if match.group(1) + "_next" in nexts:
-            at = start + match.start()
-            return code[:at] + match.group(1) + "_next" + code[start + match.end():]
+    # The condition and the right-hand side are read, the target never is
+    end = condition_end(code)
+    spans = [(0, end)] if end else []
+    spans.append((end + rhs_start(code[end:]), len(code)))
+    for start, stop in spans:
+        for match in re.finditer(rf"\b({IDENT})_reg\b", code[start:stop]):
+            # x_next = f(x_reg) would become a loop through x_next itself
+            if match.group(1) in targets:
+                continue
+            if match.group(1) + "_next" in nexts:
+                at = start + match.start()
+                return code[:at] + match.group(1) + "_next" + code[start + match.end():]
     return None
 
 

@@ -1,18 +1,18 @@
-# sec_adapt_group with bit 0 of the shared all-ones carry term set
+# sec_dither_carry with bit 0 of the shared all-ones carry term set
 [gold]
-read_verilog -I gold/rtl gold/rtl/sec_adapt_group.v gold/rtl/sec_dither.v
-chparam -set ENTRIES 2 -set TAPS 16 sec_adapt_group
-prep -top sec_adapt_group
+read_verilog -I gold/rtl gold/rtl/sec_dither_carry.v
+chparam -set ENTRIES 2 sec_dither_carry
+prep -top sec_dither_carry
 
 [gate]
-read_verilog -I rtl rtl/sec_adapt_group.v rtl/sec_dither.v
-chparam -set ENTRIES 2 -set TAPS 16 sec_adapt_group
-prep -top sec_adapt_group
+read_verilog -I rtl rtl/sec_dither_carry.v
+chparam -set ENTRIES 2 sec_dither_carry
+prep -top sec_dither_carry
 
 # Bit 0 is read only when the fine shift is 0, where the dithered carry
 # takes neither beyond_all nor carry_high. They and beyond are left unmatched
 # so the solver sees them together with fine_shift.
-[match sec_adapt_group]
+[match sec_dither_carry]
 gold-nomatch high_all
 gate-nomatch high_all
 gold-nomatch beyond
