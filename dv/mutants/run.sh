@@ -131,6 +131,14 @@ run_row() {
 
     local status=0
     run_test "$dir" "$test_name" "$log" || status=$?
+
+    # Verilator's scheduling checks (a combinational loop) only run in the
+    # test's own build, and a build that stops there kills nothing
+    if [ "$status" -ne 0 ] && grep -q '^%Error: Exiting due to' "$log"; then
+        echo "error does not build in $test_name" >"$result"
+        rm -rf "$dir/build"
+        return
+    fi
     case $status in
         0) echo "survived" >"$result" ;;
         124 | 137) echo "error $test_name timed out after $limit s" >"$result" ;;
