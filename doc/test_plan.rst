@@ -190,7 +190,8 @@ Top-level tests
    * - top_bad_set_retrain, top_rate_change_retrain, top_rate_change_abrupt
      - a bad set swapped in raises divergence and retrains; a rate change
        forces a retrain after the running wavefront, with the stream stopped
-       and running
+       and running, and every ``MSE_p`` after the retrain stays below the
+       ``MSE_EQ_THRESH`` that passed EQUALIZE
      - in place
    * - top_thp_frozen, top_thp_impulse
      - THP build with the partner precoding, three cables, both rates, and
@@ -242,9 +243,10 @@ Top-level tests
      - a fresh acquisition at 100 ppm in TRACK and its lock time
      - in place
    * - top_cadence_steady_400, top_cadence_steady_200
-     - off-cadence beats raise ``CADENCE_ERR`` and ``irq``, and decisions
-       match the model from ``SEC_FLUSH`` beats after the cadence is regular
-       again
+     - off-cadence beats on a trained line in TRACK raise ``CADENCE_ERR``
+       and ``irq``, and from ``SEC_FLUSH`` beats after the cadence is regular
+       again the decisions match the model with at most 1 % symbol errors
+       over 1,200 beats, as before the fault
      - in place
    * - top_capture_busy
      - ``CAPTURE`` during a snapshot answered SLAVEERROR, one packet sent

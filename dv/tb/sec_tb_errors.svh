@@ -7,6 +7,12 @@ function automatic logic [31:0] swap_command(logic [1:0] swap_class);
   return command;
 endfunction
 
+// Decisions checked after each off-cadence fault. The wait before them covers
+// the SEC_FLUSH symbols in which alignment is undefined and, with the margin,
+// the sample-to-decision latency.
+localparam int CADENCE_WINDOW = 1200;
+localparam int CADENCE_MARGIN = 64;
+
 // One write through the master without the job queue, so the caller knows
 // the cycle it was taken in. Returns the response.
 task automatic write_timed(logic [`SEC_MM_ADDR_W-1:0] address, logic [31:0] data,
@@ -18,17 +24,27 @@ task automatic write_timed(logic [`SEC_MM_ADDR_W-1:0] address, logic [31:0] data
   taken = u_mm.taken_cycle[id];
 endtask
 
-// Beats off the cadence in running traffic on a loaded set. At 200 MBd the
-// stream sends in two cycles in a row, and at both rates one symbol beat is
-// left out beside its sample beat. CADENCE_ERR and irq follow, and once the
-// cadence has been regular for SEC_FLUSH symbols the decisions match the
-// model again.
+// Beats off the cadence on a trained line. At 200 MBd the stream sends in two
+// cycles in a row, and at both rates one symbol beat is left out beside its
+// sample beat. CADENCE_ERR and irq follow. Alignment is undefined only until
+// the cadence has been regular for SEC_FLUSH symbols, so from then on the
+// decisions match the model and are as clean as before the fault.
+task automatic cadence_errors_check(string what);
+  int symbol_errors;
+  report_recent_errors(CADENCE_WINDOW, what, symbol_errors);
+  if (symbol_errors * 100 > CADENCE_WINDOW * PAIRS)
+    fail($sformatf("%s: more than 1 %% symbol errors", what));
+endtask
+
 task automatic test_cadence_steady(string name, int rate);
   logic [31:0] data;
   test_begin({name, ".trace"});
-  line_setup("mid", rate);
-  first_swap();
-  wait_beats(FLUSH);
+  step_write(CLASS_ECHO, ROW_TRACK, 14);
+  step_write(CLASS_NEXT, ROW_TRACK, 14);
+  training_to_track("mid", rate, 1'b1);
+  set_swap_in();
+  wait_beats(FLUSH + CADENCE_WINDOW);
+  cadence_errors_check("TRACK before the beats off the cadence");
   mm_write(`SEC_REG_IRQ_ENABLE, 32'd1 << `SEC_IRQ_CADENCE);
   if (irq !== 1'b0) fail("irq high with nothing pending");
 
@@ -44,13 +60,8 @@ task automatic test_cadence_steady(string name, int rate);
     mm_write(`SEC_REG_IRQ_STATUS, 32'd1 << `SEC_IRQ_CADENCE);
     wait_cycles(4);
     if (irq !== 1'b0) fail("irq still high after CADENCE_ERR was cleared");
-
-    // The model compares the decisions from here. The cable model keeps one
-    // line-driver word per beat, so it loses one of the two that leave in
-    // consecutive cycles, and its echo stays a symbol off. The symbol errors
-    // are therefore printed only.
-    wait_beats(FLUSH + 1200);
-    report_symbol_errors();
+    wait_beats(FLUSH + CADENCE_MARGIN + CADENCE_WINDOW);
+    cadence_errors_check("regular cadence after beats in two cycles in a row");
   end
 
   // A symbol beat left out: held over two cycles so that it meets a beat at 200 MBd
@@ -66,12 +77,9 @@ task automatic test_cadence_steady(string name, int rate);
   wait_cycles(4);
   if (irq !== 1'b0) fail("irq still high after CADENCE_ERR was cleared");
 
-  // Likewise here: the cable takes a line-driver word in the beat without a
-  // symbol, so its echo stays a symbol off the transmit history, as on a real
-  // line whose PCS lost a symbol.
-  wait_beats(FLUSH + 1200);
+  wait_beats(FLUSH + CADENCE_MARGIN + CADENCE_WINDOW);
   check_counts();
-  report_symbol_errors();
+  cadence_errors_check("regular cadence after a lone sample beat");
   mm_read(`SEC_REG_IRQ_STATUS, data);
   if (data[`SEC_IRQ_CADENCE]) fail("CADENCE_ERR set again on a regular cadence");
   test_end(name);

@@ -636,13 +636,19 @@ task automatic rate_switch(int rate, int gap_cycles);
 endtask
 
 // The MSE of every pair after a retrain, read over MM so the model compares
-// it. No bound is put on it here, because 4096-beat phases at the steps
-// above leave 2 to 5 level squared, well above the reset MSE_EQ_THRESH.
+// it. The retrain reached TRACK through EQUALIZE, so each pair must stay
+// below the MSE_EQ_THRESH that passed it. The 4096-beat phases at the steps
+// above leave 2 to 5 level squared, well above the reset threshold, which is
+// why the short training raises it.
 task automatic retrain_mse_check(string what);
-  logic [31:0] mse;
+  logic [31:0] mse, threshold;
+  mm_read(`SEC_REG_MSE_EQ, threshold);
   for (int p = 0; p < PAIRS; p++) begin
     mm_read(`SEC_REG_MSE0 + p, mse);
     $display("%s: MSE_%0d %0.4f", what, p, real'(mse) / 65536.0);
+    if (mse >= threshold)
+      fail($sformatf("%s: MSE_%0d %0.4f not below MSE_EQ_THRESH %0.4f", what, p, real'(mse) / 65536.0,
+                     real'(threshold) / 65536.0));
   end
 endtask
 
