@@ -10,7 +10,10 @@
 
 module sec_train #(
     parameter THP       = 0,
-    parameter ECHO_TAPS = `SEC_ECHO_TAPS
+    parameter ECHO_TAPS = `SEC_ECHO_TAPS,
+    // Pairs from MONITORS on have no monitor and pass every check, which is
+    // only meant for a layout of this unit on its own.
+    parameter MONITORS  = `SEC_PAIRS
 ) (
     input wire clk,
     input wire reset,
@@ -102,13 +105,17 @@ module sec_train #(
   // Monitors
   wire [PAIRS*POWER_W-1:0] raw_power;
   wire [PAIRS*POWER_W-1:0] res_power;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIRS*POWER_W-1:0] error_power;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PAIRS*MSE_W-1:0] mse_all;
   wire [PAIRS*SNR_W-1:0] snr_all;
   wire [PAIRS-1:0] diverge_pair;
 
   genvar p;
   generate
-    for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
+    for (p = 0; p < MONITORS; p = p + 1) begin : g_pair
       sec_train_monitor u_monitor (
           .clk          (clk),
           .reset        (reset),
@@ -125,10 +132,20 @@ module sec_train #(
           .in_track     (in_track),
           .raw_power    (raw_power[p*POWER_W+:POWER_W]),
           .res_power    (res_power[p*POWER_W+:POWER_W]),
+          .error_power  (error_power[p*POWER_W+:POWER_W]),
           .mse          (mse_all[p*MSE_W+:MSE_W]),
           .snr          (snr_all[p*SNR_W+:SNR_W]),
           .diverged     (diverge_pair[p])
       );
+    end
+
+    for (p = MONITORS; p < PAIRS; p = p + 1) begin : g_pair_idle
+      assign raw_power[p*POWER_W+:POWER_W] = {POWER_W{1'b0}};
+      assign res_power[p*POWER_W+:POWER_W] = {POWER_W{1'b0}};
+      assign error_power[p*POWER_W+:POWER_W] = {POWER_W{1'b0}};
+      assign mse_all[p*MSE_W+:MSE_W] = {MSE_W{1'b0}};
+      assign snr_all[p*SNR_W+:SNR_W] = {SNR_W{1'b0}};
+      assign diverge_pair[p] = 1'b0;
     end
   endgenerate
 
@@ -145,7 +162,7 @@ module sec_train #(
   always @* begin
     cancel_pass   = 1'b1;
     equalize_pass = 1'b1;
-    for (i = 0; i < PAIRS; i = i + 1) begin
+    for (i = 0; i < MONITORS; i = i + 1) begin
       res_shifted = {{(SHIFTED_W - POWER_W) {1'b0}}, res_power[i*POWER_W+:POWER_W]} <<
           cfg_cancel_check;
       if (res_shifted >= {{(SHIFTED_W - POWER_W) {1'b0}}, raw_power[i*POWER_W+:POWER_W]})

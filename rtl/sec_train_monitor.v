@@ -25,6 +25,7 @@ module sec_train_monitor (
 
     output wire [          38:0] raw_power,
     output wire [          38:0] res_power,
+    output wire [          38:0] error_power,
     output wire [`SEC_MSE_W-1:0] mse,
     output wire [`SEC_SNR_W-1:0] snr,
     output wire                  diverged
@@ -281,9 +282,10 @@ module sec_train_monitor (
     else snr_reg <= snr_next;
   end
 
-  assign raw_power = raw_average_reg;
-  assign res_power = res_average_reg;
-  assign mse       = mse_reg;
-  assign snr       = snr_reg;
+  assign raw_power   = raw_average_reg;
+  assign res_power   = res_average_reg;
+  assign error_power = err_average_reg;
+  assign mse         = mse_reg;
+  assign snr         = snr_reg;
 
 endmodule

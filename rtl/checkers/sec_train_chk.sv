@@ -3,8 +3,9 @@
 `include "sec_defs.vh"
 
 module sec_train_chk #(
-    parameter int THP     = 0,
-    parameter int POWER_W = 31 + `SEC_MON_FRAC
+    parameter int THP      = 0,
+    parameter int MONITORS = `SEC_PAIRS,
+    parameter int POWER_W  = 31 + `SEC_MON_FRAC
 ) (
     input logic                             clk,
     input logic                             reset,
@@ -199,7 +200,7 @@ module sec_train_chk #(
 
   genvar p;
   generate
-    for (p = 0; p < `SEC_PAIRS; p = p + 1) begin : g_pair
+    for (p = 0; p < MONITORS; p = p + 1) begin : g_pair
       wire  [   POWER_W-1:0] raw = raw_power[POWER_W*p+:POWER_W];
       wire  [   POWER_W-1:0] res = res_power[POWER_W*p+:POWER_W];
       wire  [   POWER_W-1:0] err = error_power[POWER_W*p+:POWER_W];
@@ -233,7 +234,8 @@ module sec_train_chk #(
 endmodule
 
 bind sec_train sec_train_chk #(
-    .THP(THP)
+    .THP     (THP),
+    .MONITORS(MONITORS)
 ) u_chk (
     .clk(clk),
     .reset(reset),
@@ -265,10 +267,5 @@ bind sec_train sec_train_chk #(
     .snr(snr),
     .raw_power(raw_power),
     .res_power(res_power),
-    .error_power({
-      g_pair[3].u_monitor.err_average_reg,
-      g_pair[2].u_monitor.err_average_reg,
-      g_pair[1].u_monitor.err_average_reg,
-      g_pair[0].u_monitor.err_average_reg
-    })
+    .error_power(error_power)
 );
