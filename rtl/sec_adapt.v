@@ -19,8 +19,11 @@ module sec_adapt #(
     /* verilator lint_off UNUSEDPARAM */
     // The DFE updates in place from its own history, so its tap count only
     // matters to the bound checker.
-    parameter DFE_TAPS  = `SEC_DFE_TAPS
+    parameter DFE_TAPS  = `SEC_DFE_TAPS,
     /* verilator lint_on UNUSEDPARAM */
+    // Victim pairs from VICTIMS on get no canceller or FEXT update, which is
+    // only meant for a layout of this unit on its own.
+    parameter VICTIMS   = `SEC_PAIRS
 ) (
     input wire clk,
     input wire reset,
@@ -209,7 +212,7 @@ module sec_adapt #(
 
   // Canceller error signs, one per victim pair
   generate
-    for (g = 0; g < PAIRS; g = g + 1) begin : g_error
+    for (g = 0; g < VICTIMS; g = g + 1) begin : g_error
       sec_adapt_error #(
           .FFE_TAPS(FFE_TAPS),
           .FFE_PRE (FFE_PRE)
@@ -227,13 +230,17 @@ module sec_adapt #(
           .negative    (cancel_negative[g])
       );
     end
+
+    for (g = VICTIMS; g < PAIRS; g = g + 1) begin : g_error_idle
+      assign cancel_negative[g] = 1'b0;
+    end
   endgenerate
 
   // Echo chains
   wire [PAIRS-1:0] echo_saturated;
 
   generate
-    for (g = 0; g < PAIRS; g = g + 1) begin : g_echo
+    for (g = 0; g < VICTIMS; g = g + 1) begin : g_echo
       sec_adapt_group #(
           .ENTRIES   (ECHO_GROUP),
           .TAPS      (ECHO_TAPS),
@@ -255,13 +262,20 @@ module sec_adapt #(
           .saturated(echo_saturated[g])
       );
     end
+
+    for (g = VICTIMS; g < PAIRS; g = g + 1) begin : g_echo_idle
+      assign echo_write[g] = 1'b0;
+      assign echo_grp_wr_data[g*ECHO_GROUP*LIVE_W+:ECHO_GROUP*LIVE_W] =
+          {(ECHO_GROUP * LIVE_W) {1'b0}};
+      assign echo_saturated[g] = 1'b0;
+    end
   endgenerate
 
   // NEXT chains, path 3p + s into victim p
   wire [PATHS-1:0] next_saturated;
 
   generate
-    for (g = 0; g < PATHS; g = g + 1) begin : g_next
+    for (g = 0; g < VICTIMS * (PAIRS - 1); g = g + 1) begin : g_next
       sec_adapt_group #(
           .ENTRIES   (NEXT_GROUP),
           .TAPS      (NEXT_TAPS),
@@ -283,6 +297,13 @@ module sec_adapt #(
           .saturated(next_saturated[g])
       );
     end
+
+    for (g = VICTIMS * (PAIRS - 1); g < PATHS; g = g + 1) begin : g_next_idle
+      assign next_write[g] = 1'b0;
+      assign next_grp_wr_data[g*NEXT_GROUP*LIVE_W+:NEXT_GROUP*LIVE_W] =
+          {(NEXT_GROUP * LIVE_W) {1'b0}};
+      assign next_saturated[g] = 1'b0;
+    end
   endgenerate
 
   // FEXT paths, regressors from the aggressor's decisions (unfolded in the
@@ -290,7 +311,7 @@ module sec_adapt #(
   wire [PATHS-1:0] fext_saturated;
 
   generate
-    for (g = 0; g < PATHS; g = g + 1) begin : g_fext
+    for (g = 0; g < VICTIMS * (PAIRS - 1); g = g + 1) begin : g_fext
       localparam VICTIM = g / (PAIRS - 1);
       localparam SLOT = g % (PAIRS - 1);
       localparam AGGRESSOR = (SLOT < VICTIM) ? SLOT : SLOT + 1;
@@ -315,6 +336,13 @@ module sec_adapt #(
           .wr_data  (fext_grp_wr_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W]),
           .saturated(fext_saturated[g])
       );
+    end
+
+    for (g = VICTIMS * (PAIRS - 1); g < PATHS; g = g + 1) begin : g_fext_idle
+      assign fext_write[g] = 1'b0;
+      assign fext_grp_wr_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W] =
+          {(FEXT_ENTRIES * LIVE_W) {1'b0}};
+      assign fext_saturated[g] = 1'b0;
     end
   endgenerate
 
