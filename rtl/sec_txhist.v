@@ -9,10 +9,16 @@
 `include "sec_defs.vh"
 
 module sec_txhist #(
-    parameter THP       = 0,
-    parameter ECHO_TAPS = `SEC_ECHO_TAPS,
-    parameter NEXT_TAPS = `SEC_NEXT_TAPS,
-    parameter SYM_W     = `SEC_LEVEL_W
+    parameter THP        = 0,
+    parameter ECHO_TAPS  = `SEC_ECHO_TAPS,
+    parameter NEXT_TAPS  = `SEC_NEXT_TAPS,
+    parameter SYM_W      = `SEC_LEVEL_W,
+    // A layout of this unit on its own may keep fewer alignment bits, which
+    // shortens the history, and fewer precoder taps.
+    parameter ALIGN_BITS = `SEC_ALIGN_W,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter THP_TAPS   = `SEC_THP_TAPS
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire reset,
@@ -65,7 +71,7 @@ module sec_txhist #(
   localparam ECHO_GROUP = ECHO_TAPS / GROUPS;
   localparam NEXT_GROUP = NEXT_TAPS / GROUPS;
   localparam TAPS_MAX = (ECHO_TAPS > NEXT_TAPS) ? ECHO_TAPS : NEXT_TAPS;
-  localparam ALIGN_MAX = (1 << ALIGN_W) - 1;
+  localparam ALIGN_MAX = (1 << ALIGN_BITS) - 1;
   localparam LAG_MAX = (1 << LAG_W) - 1;
 
   // Read depths
@@ -155,7 +161,9 @@ module sec_txhist #(
       wire                   thp_valid;
       wire [PAIRS*SYM_W-1:0] thp_value;
 
-      sec_thp u_thp (
+      sec_thp #(
+          .TAPS(THP_TAPS)
+      ) u_thp (
           .clk          (clk),
           .reset        (reset),
           .cfg_rate     (cfg_rate),
@@ -256,7 +264,7 @@ module sec_txhist #(
     txh_valid_next = cfg_rate ? head_valid_reg : beat;
     load_depth = cfg_rate ? LOAD_HALF[LOAD_W-1:0] : LOAD_FULL[LOAD_W-1:0];
     for (p = 0; p < PAIRS; p = p + 1) begin
-      load_index = {{(LOAD_W - ALIGN_W) {1'b0}}, cfg_align[p*ALIGN_W+:ALIGN_W]} + load_depth;
+      load_index = {{(LOAD_W - ALIGN_BITS) {1'b0}}, cfg_align[p*ALIGN_W+:ALIGN_BITS]} + load_depth;
       for (q = 0; q < PAIRS; q = q + 1) begin
         near_hist = hist_reg[q*HIST_W+:LOAD_SPAN*SYM_W];
         victim_read[q*SYM_W+:SYM_W] = near_hist[load_index*SYM_W+:SYM_W];
@@ -293,9 +301,9 @@ module sec_txhist #(
     else if (txh_valid_reg) current_depth = CURRENT_HALF[BASE_W-1:0];
     else current_depth = CURRENT_HALF_LATE[BASE_W-1:0];
     for (p = 0; p < PAIRS; p = p + 1) begin
-      window_base[p*BASE_W+:BASE_W] = {{(BASE_W - ALIGN_W) {1'b0}}, cfg_align[p*ALIGN_W+:ALIGN_W]} +
-          current_depth + {{(BASE_W - LAG_W) {1'b0}}, rgr_lag} +
-          {{(BASE_W - GROUP_W) {1'b0}}, rgr_group};
+      window_base[p*BASE_W+:BASE_W] =
+          {{(BASE_W - ALIGN_BITS) {1'b0}}, cfg_align[p*ALIGN_W+:ALIGN_BITS]} + current_depth +
+          {{(BASE_W - LAG_W) {1'b0}}, rgr_lag} + {{(BASE_W - GROUP_W) {1'b0}}, rgr_group};
     end
   end
 
