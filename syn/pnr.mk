@@ -18,8 +18,11 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # above. sec_slicer_lane is one pair of the slicer with the DFE tap 1 loop,
 # sec_ffe_pair one pair of the FFE and sec_fext_victim the FEXT paths into
 # one pair. The precoder keeps its tap 1 loop and carry-save tail at any tap
-# count. sec_train, sec_adapt and the THP sec_txhist are over the limit at
-# the smallest sizes tried, so their runs stop after synthesis and fail.
+# count. sec_adapt builds the updates of two victim pairs (VICTIMS) and
+# sec_train the monitors of three pairs (MONITORS). The THP sec_txhist runs
+# with the THP symbol width, fewer precoder taps (THP_TAPS) and a shorter
+# history (ALIGN_BITS). Each keeps every loop and pipeline stage of the full
+# block.
 PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane sec_csr \
              sec_cancel_chain sec_thp sec_fext_victim sec_ffe_pair sec_txhist sec_train \
              sec_adapt sec_txhist_thp
@@ -36,6 +39,6 @@ PNR_SET_sec_thp          := TAPS=4
 PNR_SET_sec_fext_victim  := TAPS=6
 PNR_SET_sec_ffe_pair     := TAPS=12 PRE=8
 PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8
-PNR_SET_sec_train        := ECHO_TAPS=16
-PNR_SET_sec_adapt        := $(PNR_SIZE)
+PNR_SET_sec_train        := ECHO_TAPS=16 MONITORS=3
+PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=2
 PNR_SET_sec_txhist_thp   := THP=1 ECHO_TAPS=16 NEXT_TAPS=8
