@@ -828,7 +828,8 @@ on a change of ``CTRL.RATE`` while the state is not IDLE. The restart shows
 INIT from the cycle after the event if ``CTRL.AUTO_RETRAIN`` is set, and
 IDLE otherwise. ``retrain_req`` is high for exactly that first cycle of INIT
 or IDLE. The event cycle is the cycle of the phase's last beat for a failed
-check, the cycle in which a divergence count reaches its limit, and the
+check, the cycle in which a divergence count or the lock count reaches its
+limit, and the
 first cycle with the new ``CTRL.RATE`` for a rate change. If
 ``SWAP_PENDING`` is high in the event cycle, the state stays as it is
 (adapting nothing, because the swap freezes adaptation, while beats and the
@@ -909,7 +910,7 @@ The MSE average is cleared only in INIT, so TRACK starts from the average
 that passed the EQUALIZE check, and each divergence count starts at 0 with
 the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. Software
 keeps ``MSE_EQ_THRESH`` at or below ``MSE_DIV_THRESH`` (the reset values are
-0x005000 and 0x010000), so every pair enters TRACK at or below the divergence
+0x00C000 and 0x010000), so every pair enters TRACK at or below the divergence
 threshold and counts only once TRACK raises its average above it. No register
 enforces the rule. With ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can
 pass EQUALIZE with ``MSE_p`` above the divergence threshold, and its count
@@ -917,6 +918,24 @@ then grows from the first decision of TRACK. Unless one of its updates leaves
 ``MSE_p`` at or below ``MSE_DIV_THRESH`` first, the count reaches
 ``DIV_COUNT`` after that many decisions, which sets ``DIVERGE`` and restarts
 as above.
+
+A slave also gives up on a timing loop that does not lock. In TRACK with
+``CTRL.MASTER`` clear, the sequencer counts the beats in a row whose cycle
+``T0(m)`` shows ``timing_lock`` low. A beat with ``timing_lock`` high clears
+the count, and so does every cycle whose state is not TRACK or whose
+``CTRL.MASTER`` is set. When the count reaches ``LOCK_LIMIT`` (a count
+already past a lowered limit counts as reaching it), ``IRQ_STATUS.DIVERGE``
+is set and the sequencer restarts from the next cycle, as for the MSE count.
+A ``LOCK_LIMIT`` of 0 turns the lock count off.
+
+The MSE count alone cannot catch a line that has lost timing. The PAM16
+slicer keeps the error of an inner level within one level, so a sampling
+instant that sweeps across the symbol gives an MSE near 1/3 level squared,
+while a healthy long cable at 400 MBd runs near 0.26 level squared. No
+threshold separates the two with any margin, but the lock detector does,
+because a loop that follows its line locks after one wait of
+``SEC_TIMING_LOCK_WAIT`` decisions, and one that cannot follow never locks
+(see `Lock detector`_). The reset limit of 32,768 symbols is eight waits.
 
 ``TRAIN_FAIL``, ``DIVERGE`` and ``TRAIN_DONE`` (set on entering TRACK) read 1
 in ``IRQ_STATUS`` from the second cycle of the state that follows the event.
@@ -1512,7 +1531,7 @@ loop, because the sampling instant then sweeps across the symbol, and every
 pass near the symbol edge leaves a selected pair two levels or more off its
 decision and restarts the wait. At 2,500 ppm the phase turns by a whole
 symbol in about 400 symbols, ten times within one wait. Such a line never
-locks and is caught by the MSE divergence count.
+locks and is caught by the lock count of `Checks and events`_.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2065,7 +2084,8 @@ ignore writes.
      - DIVERGE
      - W1C
      - 0
-     - MSE above the divergence threshold too long
+     - MSE above the divergence threshold too long, or a slave without
+       lock in TRACK for ``LOCK_LIMIT`` symbols
    * -
      -
      - 14
@@ -2335,6 +2355,13 @@ ignore writes.
      - RO
      - 0
      - current ``phase_code``
+   * - 0x054
+     - LOCK_LIMIT
+     - 19:0
+     - LEN
+     - RW
+     - 08000
+     - symbols a slave may spend in TRACK without lock, 0 for no limit
    * - 0x058
      - CAPTURE_CFG
      - 8:0
@@ -2744,9 +2771,9 @@ Adaptation, training and diagnostics talk over these signals:
      - P[23:17], read as ``PHASE.CODE``
    * - ``timing_lock``
      - sec_timing
-     - sec_csr
+     - sec_csr, sec_train
      - as held
-     - ``STATUS.LOCK``
+     - ``STATUS.LOCK``, and the lock count of a slave in TRACK
    * - ``lock_lost``, ``ovf_timing``
      - sec_timing
      - sec_csr

@@ -108,6 +108,7 @@ module sec_top #(
   wire [4:0] cfg_ki_shift;
   wire [`SEC_PHASE_W-1:0] cfg_phase_master;
   wire [15:0] cfg_lock_window;
+  wire [19:0] cfg_lock_limit;
   wire [8:0] cfg_capture_first;
   wire [8:0] cfg_capture_count;
   wire [1:0] cfg_capture_pair;
@@ -311,6 +312,7 @@ module sec_top #(
       .cfg_ki_shift           (cfg_ki_shift),
       .cfg_phase_master       (cfg_phase_master),
       .cfg_lock_window        (cfg_lock_window),
+      .cfg_lock_limit         (cfg_lock_limit),
       .cfg_capture_first      (cfg_capture_first),
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
@@ -596,6 +598,7 @@ module sec_top #(
       .cfg_mse_eq      (cfg_mse_eq),
       .cfg_mse_div     (cfg_mse_div),
       .cfg_div_count   (cfg_div_count),
+      .cfg_lock_limit  (cfg_lock_limit),
       .cfg_mse_leak    (cfg_mse_leak),
       .cfg_exchange_len(cfg_exchange_len),
       .precoder_armed  (precoder_armed),
@@ -603,6 +606,7 @@ module sec_top #(
       .cmd_start       (cmd_start),
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
+      .timing_lock     (timing_lock),
       .ing_valid       (ing_valid),
       .ing_sample      (ing_sample),
       .res_valid       (res_valid),

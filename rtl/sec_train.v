@@ -28,6 +28,7 @@ module sec_train #(
     input wire [23:0] cfg_mse_eq,
     input wire [23:0] cfg_mse_div,
     input wire [19:0] cfg_div_count,
+    input wire [19:0] cfg_lock_limit,
     input wire [ 3:0] cfg_mse_leak,
     // The DFE build never exchanges
     /* verilator lint_off UNUSEDSIGNAL */
@@ -39,6 +40,7 @@ module sec_train #(
     input wire cmd_start,
     input wire cmd_halt,
     input wire swap_pending,
+    input wire timing_lock,
 
     input wire                              ing_valid,
     input wire [`SEC_PAIRS*`SEC_TRIM_W-1:0] ing_sample,
@@ -214,6 +216,21 @@ module sec_train #(
   wire timed_phase = (state_reg == ST_INIT || state_reg == ST_CANCEL || state_reg == ST_QUIET ||
                       state_reg == ST_EQUALIZE || state_reg == ST_EXCHANGE);
 
+  // Beats of a slave in TRACK without lock
+  reg [LEN_W-1:0] unlocked_reg;
+  reg [LEN_W-1:0] unlocked_next;
+  wire unlocked_counting = in_track && !cfg_master;
+  wire [LEN_W-1:0] unlocked_after = unlocked_reg + 1'b1;
+  wire unlocked_over = unlocked_counting && beat && !timing_lock &&
+      (cfg_lock_limit != {LEN_W{1'b0}}) && (unlocked_after >= cfg_lock_limit);
+
+  always @* begin
+    unlocked_next = unlocked_reg;
+    if (!unlocked_counting) unlocked_next = {LEN_W{1'b0}};
+    else if (beat && timing_lock) unlocked_next = {LEN_W{1'b0}};
+    else if (beat && unlocked_reg != {LEN_W{1'b1}}) unlocked_next = unlocked_after;
+  end
+
   // Restart control
   reg rate_reg;
   reg after_reset_reg;
@@ -243,7 +260,7 @@ module sec_train #(
   wire fail_event = last_beat && ((state_reg == ST_CANCEL && !cancel_pass) ||
                                   (state_reg == ST_EQUALIZE && !equalize_pass) ||
                                   (state_reg == ST_EXCHANGE && !both_armed));
-  wire diverge_event = in_track && !deferred_reg && |diverge_pair;
+  wire diverge_event = in_track && !deferred_reg && (|diverge_pair || unlocked_over);
   wire rate_event = (cfg_rate != rate_reg) && (state_reg != ST_IDLE) && !deferred_reg;
   wire restart_wanted = fail_event || diverge_event || rate_event || deferred_reg;
   wire restart_fire = restart_wanted && !swap_pending;
@@ -335,6 +352,7 @@ module sec_train #(
       done_reg <= 1'b0;
       ready_reg <= 1'b0;
       ready_event_reg <= 1'b0;
+      unlocked_reg <= {LEN_W{1'b0}};
     end else begin
       state_reg <= state_next;
       position_reg <= position_next;
@@ -352,6 +370,7 @@ module sec_train #(
       done_reg <= done_next;
       ready_reg <= THP != 0 && (state_reg == ST_EXCHANGE || state_reg == ST_TRACK);
       ready_event_reg <= THP != 0 && entry && state_next == ST_EXCHANGE;
+      unlocked_reg <= unlocked_next;
     end
   end
 

@@ -80,6 +80,7 @@
 #define SEC_REG_PHASE_CFG     0x051u
 #define SEC_REG_LOCK_CFG      0x052u
 #define SEC_REG_PHASE         0x053u
+#define SEC_REG_LOCK_LIMIT    0x054u
 #define SEC_REG_CAPTURE_CFG   0x058u
 #define SEC_REG_EXCHANGE_LEN  0x04Du
 #define SEC_REG_LINK          0x04Eu
@@ -310,6 +311,9 @@
 #define SEC_LOCK_CFG_RESET                0x00000100u
 #define SEC_PHASE_CODE_SHIFT              0
 #define SEC_PHASE_CODE_MASK               0x0000007Fu
+#define SEC_LOCK_LIMIT_LEN_SHIFT          0
+#define SEC_LOCK_LIMIT_LEN_MASK           0x000FFFFFu
+#define SEC_LOCK_LIMIT_RESET              0x00008000u
 
 /* Echo snapshot */
 #define SEC_CAPTURE_CFG_FIRST_SHIFT  0

@@ -433,6 +433,7 @@ class SegmentEngine:
         if command == "CAPTURE":
             self._capture_start(cycle)
         index = self.beat(cycle)
+        seq.count_unlocked(self.controls, index >= 0, self.timing.lock)
         self._timing_step(cycle)
         leak_shift = self.leak_before
         self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)

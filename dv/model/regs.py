@@ -21,6 +21,7 @@ GEAR_LEN_RESET = (0x00800, 0x00400, 0x02000)
 CANCEL_CHECK_RESET = 0x05
 MSE_EQ_THRESH_RESET = 0x00C000
 MSE_DIV_THRESH_RESET = 0x010000
+LOCK_LIMIT_RESET = 0x08000
 MSE_LEAK_RESET = 0xA
 FFE_HOLD_RESET = 0
 FFE_INIT_RESET = 0x01400
@@ -145,6 +146,7 @@ def _fields(build):
         ("PHASE_CFG", sec("REG_PHASE_CFG"), "MASTER_CODE", sec("PHASE_W") - 1, 0, "RW", 0),
         ("LOCK_CFG", sec("REG_LOCK_CFG"), "WINDOW", 15, 0, "RW", 0x0100),
         ("PHASE", sec("REG_PHASE"), "CODE", sec("PHASE_W") - 1, 0, "RO", 0),
+        ("LOCK_LIMIT", sec("REG_LOCK_LIMIT"), "LEN", 19, 0, "RW", LOCK_LIMIT_RESET),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "FIRST", 8, 0, "RW", 0),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "COUNT", 24, 16, "RW", build.echo_taps),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),

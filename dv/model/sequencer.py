@@ -21,6 +21,7 @@ CLASSES = ("echo", "next", "fext", "ffe", "dfe")
 CLASS_INDEX = {name: c for c, name in enumerate(CLASSES)}
 
 MSE_MAX = (1 << sec("MSE_W")) - 1
+UNLOCKED_MAX = (1 << 20) - 1
 SNR_MAX = (1 << sec("SNR_W")) - 1
 SNR_BASE = sec("SNR_BASE")
 SNR_SLOPE = sec("SNR_SLOPE")
@@ -109,6 +110,7 @@ class Sequencer:
         self.raw = [0] * PAIRS
         self.res = [0] * PAIRS
         self.divergence = [0] * PAIRS
+        self.unlocked = 0
         self.pending_samples = {}
         self.init_entry = None
         self.retrain_next = False
@@ -138,6 +140,21 @@ class Sequencer:
                     self.diverged = True
             else:
                 self.divergence[p] = 0
+
+    def count_unlocked(self, controls, beat, lock):
+        """Beats of a slave in TRACK with timing_lock low, in a cycle whose lock is given."""
+        if self.state != TRACK or controls.ctrl("MASTER"):
+            self.unlocked = 0
+            return
+        if not beat:
+            return
+        limit = controls.length("REG_LOCK_LIMIT")
+        if lock:
+            self.unlocked = 0
+            return
+        if limit and self.unlocked + 1 >= limit:
+            self.diverged = True
+        self.unlocked = min(self.unlocked + 1, UNLOCKED_MAX)
 
     def _land_samples(self, cycle, shift):
         for kind, values in self.pending_samples.pop(cycle, ()):

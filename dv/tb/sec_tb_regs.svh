@@ -77,6 +77,7 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_PHASE_CFG, "PHASE_CFG", REG_RW, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_LOCK_CFG, "LOCK_CFG", REG_RW, 32'h0000_0100, 32'h0000_ffff);
   reg_add(`SEC_REG_PHASE, "PHASE", REG_RO, 32'h0, 32'h0000_007f);
+  reg_add(`SEC_REG_LOCK_LIMIT, "LOCK_LIMIT", REG_RW, `SEC_LOCK_LIMIT_RESET, 32'h000f_ffff);
   reg_add(`SEC_REG_CAPTURE_CFG, "CAPTURE_CFG", REG_RW, 32'h0140_0000, 32'h31ff_01ff);
   reg_add(`SEC_REG_EXCHANGE_LEN, "EXCHANGE_LEN", REG_RW, 32'h0000_2000, 32'h000f_ffff);
   reg_add(`SEC_REG_LINK, "LINK", REG_RW, 32'h0, 32'h0000_0001);

@@ -342,10 +342,11 @@ task automatic test_track_step_unaided(string name, int codes);
 endtask
 
 // A far end faster than the loop can follow, from the loaded set in TRACK.
-// STATUS.LOCK must never read 1, and the MSE divergence count, back at its
-// reset thresholds, must end TRACK. The offset is negative, so the far end
-// drifts early and stays inside the cable model's history.
-localparam int FAST_BEATS = 40000;
+// STATUS.LOCK must never read 1, and the divergence checks, back at their
+// reset values, must end TRACK. The MSE stays near 1/3 level squared on such
+// a line, so it is the lock limit that ends it. The offset is negative, so
+// the far end drifts early and stays inside the cable model's history.
+localparam int FAST_BEATS = `SEC_LOCK_LIMIT_RESET + 8192;
 
 // The loop may hold a lock from before the offset, taken with no detector
 // pair selected, so LOCK_LOST is cleared once STATUS.LOCK has fallen.
@@ -359,6 +360,7 @@ task automatic test_track_fast(string name, int ppm, int rate);
   phase_watch_start();
   mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
   mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
   start = u_sample_source.beats;
   do begin
     wait_beats(LOCK_POLL);

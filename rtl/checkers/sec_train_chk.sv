@@ -13,6 +13,10 @@ module sec_train_chk #(
     input logic                             cmd_start,
     input logic                             cmd_halt,
     input logic                             swap_pending,
+    input logic                             cfg_master,
+    input logic                             timing_lock,
+    input logic [                     19:0] cfg_lock_limit,
+    input logic                             unlocked_over,
     input logic                             entry,
     input logic                             fail_event,
     input logic                             diverge_event,
@@ -129,6 +133,23 @@ module sec_train_chk #(
   a_fail_pulse :
   assert property (@(posedge clk) disable iff (reset) train_fail |=> !train_fail);
 
+  // Beats of a slave in TRACK without lock, counted apart from the design
+  int unsigned beats_unlocked;
+  wire unlocked_due = beat && train_state == TRACK && !cfg_master && !timing_lock &&
+      cfg_lock_limit != 0 && beats_unlocked + 1 >= cfg_lock_limit;
+
+  always_ff @(posedge clk) begin
+    if (reset || train_state != TRACK || cfg_master) beats_unlocked <= 0;
+    else if (beat && timing_lock) beats_unlocked <= 0;
+    else if (beat && beats_unlocked < 20'hF_FFFF) beats_unlocked <= beats_unlocked + 1;
+  end
+
+  a_lock_limit :
+  assert property (@(posedge clk) disable iff (reset) unlocked_over == unlocked_due);
+
+  a_lock_limit_event :
+  assert property (@(posedge clk) disable iff (reset) unlocked_due && !deferred_reg |-> diverge_event);
+
   a_diverge_pulse :
   assert property (@(posedge clk) disable iff (reset) diverge |=> !diverge);
 
@@ -242,6 +263,10 @@ bind sec_train sec_train_chk #(
     .cmd_start(cmd_start),
     .cmd_halt(cmd_halt),
     .swap_pending(swap_pending),
+    .cfg_master(cfg_master),
+    .timing_lock(timing_lock),
+    .cfg_lock_limit(cfg_lock_limit),
+    .unlocked_over(unlocked_over),
     .entry(entry),
     .fail_event(fail_event),
     .diverge_event(diverge_event),

@@ -26,7 +26,7 @@
     if (index == 'h005) return KIND_CMD;
     if (index == 'h008) return KIND_W1C;
     if (index inside {['h020 : 'h023]}) return KIND_WC;
-    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h058})
+    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h054, 'h058})
       return KIND_RW;
     if (index inside {['h060 : 'h07D]}) return KIND_RW;
     return KIND_NONE;
@@ -40,7 +40,7 @@
       'h04D: return 32'hFFFFF;
       'h04E: return 32'h1;
       'h018: return {16'hFFFF, 7'd0, 9'h1FF};
-      'h040, 'h041, 'h042, 'h046, 'h04B, 'h04C: return 32'hFFFFF;
+      'h040, 'h041, 'h042, 'h046, 'h04B, 'h04C, 'h054: return 32'hFFFFF;
       'h043: return 32'h1F;
       'h044, 'h045: return 32'hFFFFFF;
       'h047: return 32'hF;
@@ -117,6 +117,7 @@
       'h04D: return 32'h2000;
       'h050: return {16'h0010, 8'h08, 8'h0F};
       'h052: return 32'h0100;
+      'h054: return `SEC_LOCK_LIMIT_RESET;
       'h058: return {16'h0140, 16'h0000};
       default: begin
         if (index inside {['h010 : 'h013]}) return {16'h0400, 16'h0000};

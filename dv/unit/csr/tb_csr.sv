@@ -170,6 +170,7 @@ module tb_csr #(
   logic [4:0] cfg_ki_shift;
   logic [6:0] cfg_phase_master;
   logic [15:0] cfg_lock_window;
+  logic [19:0] cfg_lock_limit;
   logic [8:0] cfg_capture_first;
   logic [8:0] cfg_capture_count;
   logic [1:0] cfg_capture_pair;
@@ -243,6 +244,7 @@ module tb_csr #(
       .cfg_ki_shift           (cfg_ki_shift),
       .cfg_phase_master       (cfg_phase_master),
       .cfg_lock_window        (cfg_lock_window),
+      .cfg_lock_limit         (cfg_lock_limit),
       .cfg_capture_first      (cfg_capture_first),
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
