@@ -1233,16 +1233,24 @@ of every pair is held. Without that constraint the FFE re-centres itself on
 any phase, the Mueller-Muller average returns to zero wherever the phase has
 drifted, and the phase walks away until the precursor span runs out. The
 tap cannot be held from the start of EQUALIZE, because INIT leaves it at 0
-and the eye of a real line does not open with it there. So in EQUALIZE every
-FFE tap adapts freely until the eye first opens, and the hold takes the
-tap's own value when the loop takes its first decision.
+and the eye of a real line does not open with it there. It cannot be taken
+at the loop's first decision either. A few PAM2 decisions within two levels
+of their levels come long before the FFE has converged, and a first
+precursor frozen at that point leaves the other taps only a poor constrained
+optimum. On the mid cable at 400 MBd the EQUALIZE MSE then stays near 1.2
+level squared, against 0.2 with the hold taken at lock. So every FFE tap
+adapts freely until the loop first claims lock, and the hold then takes the
+tap's own value. Lock needs ``SEC_TIMING_LOCK_WAIT`` decisions in a row
+with the eye open, by which time the FFE has settled at the phase the loop
+holds. The loop moves the phase far faster than the FFE re-centres itself,
+so the phase cannot walk far before the hold comes.
 
-The loop has started in cycle t, written started(t), if it took a decision
-in some cycle U before t (see `Loop filter and phase accumulator`_) and
-run holds in every cycle from U to t - 1. The hold is on in cycle t + 1 if,
-in cycle t, the state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear,
+The loop has settled in cycle t, written settled(t), if lock (see `Lock
+detector`_) is high in some cycle U at or before t and run holds in every
+cycle from U to t - 1. The hold is on in cycle t + 1 if, in cycle t, the
+state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear,
 ``FFE_HOLD.ENABLE`` is set, and either ``FFE_HOLD.SOURCE`` is clear or
-started(t) holds. While the hold is on in cycle t + 1:
+settled(t) holds. While the hold is on in cycle t + 1:
 
 * with ``SOURCE`` set in t, the tap keeps at the end of t + 1 the live value
   it has in t + 1, guard bits included,
@@ -1250,11 +1258,10 @@ started(t) holds. While the hold is on in cycle t + 1:
   t + 1 with zero guard bits at the end of t + 1,
 
 and no update or exchange changes it. With the reset values (``ENABLE`` and
-``SOURCE`` set), a slave whose loop takes its first decision in cycle U
-keeps the value the tap has in cycle U + 2, so every FFE update that lands
-at the end of U + 1 or earlier is in it and none after. With one cycle per
-beat and first decision n, that is the updates of decisions up to n + 4.
-INIT stops the loop, so every retrain takes the value afresh. ``SOURCE``
+``SOURCE`` set), a slave whose lock first reads 1 in cycle U keeps the value
+the tap has in cycle U + 1, so every FFE update that lands at the end of U
+or earlier is in it and none after. INIT stops the loop, so every retrain
+takes the value afresh, and a slave that never locks never holds the tap. ``SOURCE``
 clear gives the programmed hold from the first cycle of EQUALIZE, for
 software that loads a known set. The reference model and its floating-point
 twin apply the same hold.
@@ -1365,7 +1372,7 @@ do not see the phase move. In master mode the partner recovers our clock and
 
 The loop runs in cycle t, written run(t), when ``CTRL.MASTER`` is clear and
 the state is EQUALIZE, EXCHANGE or TRACK in t. The first-precursor hold in `Which
-classes run`_ follows the same condition and the loop's first decision. A
+classes run`_ follows the same condition and the loop's first lock. A
 freeze of adaptation does not stop the loop.
 
 Phase detector
@@ -1407,8 +1414,8 @@ eye of decision n is also closed unless the state was EQUALIZE in cycle
 ``T0(n + 8) + 10`` (U - 6), where the decision was taken on the PAM2
 constellation. The few decisions sliced on PAM16 just before EQUALIZE lie
 within a level of their decisions whatever the equalizers do, so without
-this rule they would start the loop, and the first precursor hold, at the
-first beat of EQUALIZE. A decision with a
+this rule they would start the loop at the first beat of EQUALIZE, on an
+FFE that has not begun to adapt. A decision with a
 closed eye moves nothing and is not counted. With no pair set every eye is
 open and z is 0. The example above is open, and a d(n) of 512 on any selected
 pair would close it. TRACK takes every decision.
@@ -2262,7 +2269,7 @@ ignore writes.
      - SOURCE
      - RW
      - 1
-     - 1 to keep the tap's live value from the loop's first decision, 0 to
+     - 1 to keep the tap's live value from the loop's first lock, 0 to
        hold VALUE
    * -
      -
@@ -2727,11 +2734,11 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe
      - t + 1
      - first precursor hold on, and ``FFE_HOLD.SOURCE`` of cycle t
-   * - ``timing_started``
+   * - ``timing_settled``
      - sec_timing
      - sec_adapt
      - as held
-     - started(t), the loop has taken a decision since it last started
+     - settled(t), the loop has claimed lock since it last started
    * - ``ffe_init``, ``dfe_init``, ``thp_init``
      - sec_adapt
      - sec_ffe, sec_slicer, sec_txhist

@@ -31,7 +31,7 @@ module sec_adapt #(
     input wire                         cfg_master,
     input wire                         cfg_ffe_hold_en,
     input wire                         cfg_hold_source,
-    input wire                         timing_started,
+    input wire                         timing_settled,
     input wire [                 15:0] cfg_clip_holdoff,
     input wire [`SEC_STEP_REGS*32-1:0] cfg_step,
 
@@ -162,7 +162,7 @@ module sec_adapt #(
       .cfg_master      (cfg_master),
       .cfg_ffe_hold_en (cfg_ffe_hold_en),
       .cfg_hold_source (cfg_hold_source),
-      .timing_started  (timing_started),
+      .timing_settled  (timing_settled),
       .cfg_clip_holdoff(cfg_clip_holdoff),
       .cfg_step        (cfg_step),
       .swap_pending    (swap_pending),

@@ -17,7 +17,7 @@ module sec_adapt_ctl #(
     input wire                         cfg_master,
     input wire                         cfg_ffe_hold_en,
     input wire                         cfg_hold_source,
-    input wire                         timing_started,
+    input wire                         timing_settled,
     input wire [                 15:0] cfg_clip_holdoff,
     input wire [`SEC_STEP_REGS*32-1:0] cfg_step,
 
@@ -288,10 +288,10 @@ module sec_adapt_ctl #(
       ffe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_FFE]}};
       dfe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_DFE]}};
 
-      // With SOURCE set the tap adapts until the loop's first decision
+      // With SOURCE set the tap adapts until the loop's first lock
       ffe_hold_en_reg <= ((train_state == `SEC_ST_EQUALIZE) || (train_state == `SEC_ST_EXCHANGE) ||
                           (train_state == `SEC_ST_TRACK)) && !cfg_master && cfg_ffe_hold_en &&
-          (!cfg_hold_source || timing_started);
+          (!cfg_hold_source || timing_settled);
       ffe_hold_keep_reg <= cfg_hold_source;
 
       decision_reg <= decision_next;

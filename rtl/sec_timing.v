@@ -31,7 +31,7 @@ module sec_timing #(
     output wire [`SEC_PHASE_W-1:0] phase_code,
     output wire                    timing_lock,
     output wire                    lock_lost,
-    output wire                    timing_started,
+    output wire                    timing_settled,
     output wire                    ovf_timing
 );
 
@@ -201,7 +201,7 @@ module sec_timing #(
 
   // The state of the slicing cycle, U - 6. A decision sliced on PAM16 before
   // EQUALIZE sits within a level of its decision, so its eye would pass as
-  // open and start the loop, and with it the first precursor hold, at INIT's 0.
+  // open and start the loop on an FFE that has not begun to adapt.
   reg [EQ_DELAY-1:0] equalize_hist_reg;
 
   always @(posedge clk) begin
@@ -213,10 +213,6 @@ module sec_timing #(
   wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
   wire take = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
   wire closed = loop_valid_reg && run && !eye_open;
-
-  // Loop has taken a decision since it last started
-  reg started_reg;
-  wire started_next = run && (started_reg || take);
 
   wire [  INT_W:0] integrator_sum = {integrator_reg[INT_W-1], integrator_reg} +
       {{(INT_W + 1 - Z_W) {loop_input_reg[Z_W-1]}}, loop_input_reg};
@@ -262,7 +258,7 @@ module sec_timing #(
   wire steady = (frequency < FREQ_LIMIT) && (frequency > -FREQ_LIMIT);
 
   // Decisions taken in a row with the average inside the window
-  wire settled = (count_reg == LOCK_WAIT);
+  wire waited = (count_reg == LOCK_WAIT);
   wire [AVG_W-1:0] average_leak = $signed(average_reg) >>> LEAK;
 
   always @* begin
@@ -275,7 +271,7 @@ module sec_timing #(
       if (take) begin
         average_next = average_reg + {{LEAK{loop_input_reg[Z_W-1]}}, loop_input_reg} - average_leak;
         if (!in_window) count_next = {COUNT_W{1'b0}};
-        else if (!settled) count_next = count_reg + 1'b1;
+        else if (!waited) count_next = count_reg + 1'b1;
       end
 
       // A closed eye restarts the wait in TRACK as well
@@ -283,36 +279,42 @@ module sec_timing #(
     end
   end
 
-  wire lock_next = run && settled && in_window && steady;
+  wire lock_next = run && waited && in_window && steady;
+
+  // Loop has claimed lock since it last started. The first precursor hold
+  // waits for this, because the first open eye can come long before the FFE
+  // has converged, and a tap frozen there keeps the rest of the FFE from it.
+  reg  locked_once_reg;
+  wire locked_once_next = run && (locked_once_reg || lock_next);
 
   always @(posedge clk) begin
     if (reset) begin
-      phase_reg      <= {ACC_W{1'b0}};
-      integral_reg   <= {ACC_W{1'b0}};
-      integrator_reg <= {INT_W{1'b0}};
-      ovf_reg        <= 1'b0;
-      average_reg    <= {AVG_W{1'b0}};
-      count_reg      <= {COUNT_W{1'b0}};
-      lock_reg       <= 1'b0;
-      lost_reg       <= 1'b0;
-      started_reg    <= 1'b0;
+      phase_reg       <= {ACC_W{1'b0}};
+      integral_reg    <= {ACC_W{1'b0}};
+      integrator_reg  <= {INT_W{1'b0}};
+      ovf_reg         <= 1'b0;
+      average_reg     <= {AVG_W{1'b0}};
+      count_reg       <= {COUNT_W{1'b0}};
+      lock_reg        <= 1'b0;
+      lost_reg        <= 1'b0;
+      locked_once_reg <= 1'b0;
     end else begin
-      phase_reg      <= phase_next;
-      integral_reg   <= integral_next;
-      integrator_reg <= integrator_next;
-      ovf_reg        <= ovf_next;
-      average_reg    <= average_next;
-      count_reg      <= count_next;
-      lock_reg       <= lock_next;
-      lost_reg       <= lock_reg && run && !lock_next;
-      started_reg    <= started_next;
+      phase_reg       <= phase_next;
+      integral_reg    <= integral_next;
+      integrator_reg  <= integrator_next;
+      ovf_reg         <= ovf_next;
+      average_reg     <= average_next;
+      count_reg       <= count_next;
+      lock_reg        <= lock_next;
+      lost_reg        <= lock_reg && run && !lock_next;
+      locked_once_reg <= locked_once_next;
     end
   end
 
   assign phase_code = phase_reg[ACC_W-1:FRAC_W];
   assign timing_lock = lock_reg;
   assign lock_lost = lost_reg;
-  assign timing_started = started_reg;
+  assign timing_settled = locked_once_reg;
   assign ovf_timing = ovf_reg;
 
 endmodule

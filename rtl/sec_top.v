@@ -226,7 +226,7 @@ module sec_top #(
   wire capture_done;
   wire timing_lock;
   wire lock_lost;
-  wire timing_started;
+  wire timing_settled;
   wire ovf_timing;
 
   // Events
@@ -646,7 +646,7 @@ module sec_top #(
       .cfg_master       (cfg_master),
       .cfg_ffe_hold_en  (cfg_ffe_hold_en),
       .cfg_hold_source  (cfg_hold_source),
-      .timing_started   (timing_started),
+      .timing_settled   (timing_settled),
       .cfg_clip_holdoff (cfg_clip_holdoff),
       .cfg_step         (cfg_step),
       .swap_pending     (swap_pending),
@@ -742,7 +742,7 @@ module sec_top #(
       .phase_code      (phase_code),
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
-      .timing_started  (timing_started),
+      .timing_settled  (timing_settled),
       .ovf_timing      (ovf_timing)
   );
 

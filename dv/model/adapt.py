@@ -244,8 +244,8 @@ class SegmentEngine:
         self.samples = {}
 
         self.timing = TimingLoop()
-        self.loop_started = False
-        self.started_changes = [(self.start, False)]
+        self.loop_locked = False
+        self.locked_changes = [(self.start, False)]
         self.timing_pairs = {}
         self.timing_known = True
         self.kp_before = self.controls.field(sec("REG_TIMING_CFG"), 8, 5)
@@ -408,7 +408,7 @@ class SegmentEngine:
             note(f"INIT write of the INIT entered in cycle {self.init_entries[-1]}")
         source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
         if seq.state in (EQUALIZE, TRACK) and not self.controls.ctrl("MASTER") and \
-                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_started):
+                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_locked):
             if source:
                 kept = {}
                 self._land(cycle + 1, KEEP_READ, lambda: kept.update(value=self._hold_read()))
@@ -496,14 +496,14 @@ class SegmentEngine:
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
             present, open_eye)
-        # started(t + 1): a decision taken since the loop last started to run
-        started = self.loop_started
+        # locked(t + 1): lock claimed since the loop last started to run
+        locked = self.loop_locked
         if not running:
-            self.loop_started = False
-        elif z is not None:
-            self.loop_started = True
-        if self.loop_started != started:
-            self.started_changes.append((cycle + 1, self.loop_started))
+            self.loop_locked = False
+        elif self.timing.lock:
+            self.loop_locked = True
+        if self.loop_locked != locked:
+            self.locked_changes.append((cycle + 1, self.loop_locked))
         self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
         if not running and master:
             # the master code reloads the whole loop state

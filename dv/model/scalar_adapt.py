@@ -80,7 +80,7 @@ class ScalarAdapt:
         self.txsym = [list(map(int, row)) for row in txsym]
         self.timeline = timeline
         self.timeline_cycles = [c for c, _ in timeline]
-        # started(t) of the timing loop as (cycle, value) changes, from the model's loop
+        # locked(t) of the timing loop as (cycle, value) changes, from the model's loop
         self.started = started or [(0, False)]
         self.started_cycles = [c for c, _ in self.started]
         self.gears = gears

@@ -938,7 +938,7 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
     engine = run.engines[0]
     reference = ScalarAdapt(build, cycles, x, txsym, trace.writes, engine.timeline, engine.gears,
                             engine.init_entries, [(s["write"], s["swap_class"]) for s in run.swaps], trace.reset_req_at,
-                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.started_changes)
+                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.locked_changes)
     reference.run()
     wrong = []
     for n in range(engine.decisions):

@@ -309,24 +309,24 @@ task automatic test_track_drift_long(string name, int intervals, int interval_be
 endtask
 
 // The same start-up with the hold left at its reset value, so the slave's
-// first precursor adapts until its loop takes the first decision and is
-// held there. No set is swapped in, so nothing tells the slave where the
-// phase was, and the loop must lock wherever the equalizers settled.
-// EQUALIZE keeps its reset length, because the eye of the mid cable does not
-// open within a short one and the loop then starts only in TRACK.
+// first precursor adapts until its loop first locks and is held there. No
+// set is swapped in, so nothing tells the slave where the phase was, and the
+// loop must lock wherever the equalizers settled. Phase lengths and checks
+// keep their reset values, because the cancellers of a short CANCEL leave
+// too much echo for the eye to open, and every check must pass on the way.
+localparam int RESET_STARTUP_BEATS = 8 + FLUSH + 2 * `SEC_CANCEL_LEN_RESET + 200;
+
 task automatic test_track_step_unaided(string name, int codes);
   int lock_beats;
   test_begin({name, ".trace"});
-  max_cycles = 4 * STARTUP_BEATS + 2 * `SEC_EQUALIZE_LEN_RESET;
+  max_cycles = 2 * (RESET_STARTUP_BEATS + `SEC_EQUALIZE_LEN_RESET + 4 * STEP_SPAN);
   training_line("mid", 400);
-  training_short(PHASE_BEATS);
-  mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
   step_write(CLASS_FFE, ROW_TRACK, 24);
   ctrl_write(ctrl_training(400, 1'b0, 1'b1));
   stream_start();
   training_start();
   phase_guard(name);
-  wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
+  wait_state(`SEC_ST_EQUALIZE, RESET_STARTUP_BEATS);
   u_interp.phase_step(codes);
   phase_watch_start();
   wait_state(`SEC_ST_TRACK, `SEC_EQUALIZE_LEN_RESET + 16);

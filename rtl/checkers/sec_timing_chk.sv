@@ -12,7 +12,7 @@ module sec_timing_chk #(
     input logic                         run,
     input logic                         take,
     input logic                         closed,
-    input logic                         timing_started,
+    input logic                         timing_settled,
     input logic [`SEC_TIMING_INT_W-1:0] integrator,
     input logic [              Z_W-1:0] loop_input,
     input logic [`SEC_TIMING_ACC_W-1:0] integral,
@@ -75,15 +75,19 @@ module sec_timing_chk #(
   a_count_closed :
   assert property (@(posedge clk) disable iff (reset) closed |=> count == '0);
 
-  // The first precursor hold starts at the first taken beat of each run
-  a_started_take :
-  assert property (@(posedge clk) disable iff (reset) run && take |=> timing_started);
+  // The first precursor hold starts with the first lock of each run
+  a_settled_lock :
+  assert property (@(posedge clk) disable iff (reset) timing_lock |-> timing_settled);
 
-  a_started_run :
-  assert property (@(posedge clk) disable iff (reset) !run |=> !timing_started);
+  a_settled_run :
+  assert property (@(posedge clk) disable iff (reset) !run |=> !timing_settled);
 
-  a_started_first :
-  assert property (@(posedge clk) disable iff (reset) !timing_started && !take |=> !timing_started);
+  a_settled_first :
+  assert property (@(posedge clk) disable iff (reset)
+      !timing_settled ##1 !timing_lock |-> !timing_settled);
+
+  a_settled_kept :
+  assert property (@(posedge clk) disable iff (reset) timing_settled && run |=> timing_settled);
 
   a_lock_in_loop :
   assert property (@(posedge clk) disable iff (reset) !run |=> !timing_lock);
@@ -143,7 +147,7 @@ bind sec_timing sec_timing_chk #(
     .run(run),
     .take(take),
     .closed(closed),
-    .timing_started(timing_started),
+    .timing_settled(timing_settled),
     .integrator(integrator_reg),
     .loop_input(loop_input_reg),
     .integral(integral_reg),

@@ -318,7 +318,7 @@ endtask
 // Before a cut that a reset follows, every class adapts in TRACK, so
 // that updates are still in flight when the reset comes. Open-loop runs
 // also hold the first precursor there as a slave, so every seed has a hold,
-// keeping the live value once the loop has started.
+// keeping the live value once the loop has locked.
 task automatic ending_cycle();
   nxt_init_start = 0;
   if (!closed_loop) begin

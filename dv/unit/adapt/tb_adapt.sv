@@ -151,7 +151,7 @@ module tb_adapt #(
       .cfg_master       (cur_master),
       .cfg_ffe_hold_en  (cur_hold_en),
       .cfg_hold_source  (cur_hold_source),
-      .timing_started   (cur_started),
+      .timing_settled   (cur_started),
       .cfg_clip_holdoff (cur_holdoff),
       .cfg_step         (cur_step),
       .swap_pending     (cur_swap),

@@ -35,7 +35,7 @@ module tb_timing;
   wire                        timing_lock;
   wire                        lock_lost;
   wire                        ovf_timing;
-  wire                        timing_started;
+  wire                        timing_settled;
 
   sec_timing #(
       .THP(THP)
@@ -55,7 +55,7 @@ module tb_timing;
       .phase_code      (phase_code),
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
-      .timing_started  (timing_started),
+      .timing_settled  (timing_settled),
       .ovf_timing      (ovf_timing)
   );
 
@@ -68,7 +68,7 @@ module tb_timing;
     $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
               reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift,
               cfg_ki_shift, cfg_phase_master, cfg_lock_window, slc_decision, dec_level, phase_code,
-              timing_lock, lock_lost, ovf_timing, timing_started, truth);
+              timing_lock, lock_lost, ovf_timing, timing_settled, truth);
   endtask
 
   // Replay of a generated case

@@ -31,7 +31,7 @@ module tb_timing_x;
   wire                     timing_lock;
   wire                     lock_lost;
   wire                     ovf_timing;
-  wire                     timing_started;
+  wire                     timing_settled;
 
   sec_timing dut (
       .clk             (clk),
@@ -49,7 +49,7 @@ module tb_timing_x;
       .phase_code      (phase_code),
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
-      .timing_started  (timing_started),
+      .timing_settled  (timing_settled),
       .ovf_timing      (ovf_timing)
   );
 
@@ -103,7 +103,7 @@ module tb_timing_x;
 
       #0.1;
       if (cycle >= 3) begin
-        if (^{phase_code, timing_lock, lock_lost, ovf_timing, timing_started} === 1'bx) begin
+        if (^{phase_code, timing_lock, lock_lost, ovf_timing, timing_settled} === 1'bx) begin
           unknown = unknown + 1;
           if (unknown <= 5) $display("unknown output in cycle %0d", cycle);
         end

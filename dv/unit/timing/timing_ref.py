@@ -83,7 +83,7 @@ class Outputs:
     lock: int
     lost: int
     ovf: int
-    started: int
+    locked_once: int
 
 
 class UndefinedDetector(Exception):
@@ -104,7 +104,7 @@ class TimingRef:
         self.phase = 0
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
-                      "outside": 0, "started": 0, "sliced_before": 0}
+                      "outside": 0, "locked_once": 0, "sliced_before": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -114,10 +114,10 @@ class TimingRef:
         self.lock = 0
         self.lost = 0
         self.ovf = 0
-        self.started = 0
+        self.locked_once = 0
 
     def outputs(self):
-        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.started)
+        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.locked_once)
 
     # Detector
     def _beat_terms(self, inputs, level):
@@ -220,8 +220,8 @@ class TimingRef:
                 self.stats["wrap"] += 1
         if closed:
             count = 0
-        started = int(run and (self.started or take))
-        self.stats["started"] += int(started and not self.started)
+        locked_once = int(run and (self.locked_once or lock_next))
+        self.stats["locked_once"] += int(locked_once and not self.locked_once)
         if inputs.master:
             phase = inputs.code << FRAC_W
             self.stats["master_load"] += 1
@@ -232,6 +232,6 @@ class TimingRef:
         self.phase, self.integrator, self.term = phase, integrator, term
         self.average, self.count, self.ovf = average, count, ovf
         self.lock, self.lost = lock_next, lost_next
-        self.started = started
+        self.locked_once = locked_once
         self.cycle += 1
         return out
