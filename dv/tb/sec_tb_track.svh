@@ -151,8 +151,8 @@ endtask
 // run, to tell the loop's share in a failure from that of adaptation.
 // The cancellers keep their reset TRACK steps, because at a step of 14 the
 // loaded set drifts away within a few thousand beats even at a fixed phase.
-task automatic track_from_set(int ppm, int rate = 400);
-  training_to_track("mid", rate, $test$plusargs("master"));
+task automatic track_from_set(int ppm, int rate = 400, string cable = "mid");
+  training_to_track(cable, rate, $test$plusargs("master"));
   set_swap_in();
   u_interp.offset_ppm = ppm;
   phase_watch_start();
@@ -392,6 +392,41 @@ task automatic test_track_fast(string name, int ppm, int rate);
   test_end(name);
 endtask
 
+// The worst operating line, the long cable at 400 MBd, runs near 0.26 level
+// squared in TRACK. Its slave must lock and stay in TRACK for twice the reset
+// lock limit with every divergence check at its reset value. Its decisions
+// are not judged, because the long cable's loaded set makes symbol errors.
+task automatic test_track_long(string name, int rate);
+  longint unsigned start;
+  int lock_beats = -1, drops = 0;
+  bit locked, lost, locked_before = 1'b0;
+  logic [31:0] irq_status;
+  test_begin({name, ".trace"});
+  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + 2 * `SEC_LOCK_LIMIT_RESET + STEP_SPAN);
+  track_from_set(100, rate, "long");
+  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
+  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
+  phase_guard(name);
+  start = u_sample_source.beats;
+  while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + 2 * `SEC_LOCK_LIMIT_RESET) begin
+    wait_beats(LOCK_POLL);
+    lock_read(locked, lost);
+    if (locked && lock_beats < 0) lock_beats = int'(u_sample_source.beats - start);
+    if (locked_before && !locked) drops++;
+    locked_before = locked;
+  end
+  $display("long cable at %0d MBd: lock read %0d beats in, %0d drops", rate, lock_beats, drops);
+  phase_report("long cable");
+  if (lock_beats < 0 || lock_beats > `SEC_TIMING_LOCK_WAIT + STEP_SPAN)
+    fail($sformatf("lock read %0d beats in, expected within %0d", lock_beats,
+                   `SEC_TIMING_LOCK_WAIT + STEP_SPAN));
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("DIVERGE set on the long cable (IRQ_STATUS %h)", irq_status));
+  adapt_finish("live window on the long cable");
+  test_end(name);
+endtask
+
 task automatic run_track_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -411,6 +446,7 @@ task automatic run_track_test(string name, output bit found);
     name == "top_track_fast_5000_400": test_track_fast(name, 5000, 400);
     name == "top_track_fast_5000_200": test_track_fast(name, 5000, 200);
     name == "top_track_drift_long": test_track_drift_long(name, 8, 8192);
+    name == "top_track_long_400": test_track_long(name, 400);
     default: found = 1'b0;
   endcase
 endtask
