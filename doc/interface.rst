@@ -890,7 +890,8 @@ on a change of ``CTRL.RATE`` while the state is not IDLE. The restart shows
 INIT from the cycle after the event if ``CTRL.AUTO_RETRAIN`` is set, and
 IDLE otherwise. ``retrain_req`` is high for exactly that first cycle of INIT
 or IDLE. The event cycle is the cycle of the phase's last beat for a failed
-check, the cycle in which a divergence count reaches its limit, and the
+check, the cycle in which a divergence count or the lock count reaches its
+limit, and the
 first cycle with the new ``CTRL.RATE`` for a rate change. If
 ``SWAP_PENDING`` is high in the event cycle, the state stays as it is
 (adapting nothing, because the swap freezes adaptation, while beats and the
@@ -971,7 +972,7 @@ The MSE average is cleared only in INIT, so TRACK starts from the average
 that passed the EQUALIZE check, and each divergence count starts at 0 with
 the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. Software
 keeps ``MSE_EQ_THRESH`` at or below ``MSE_DIV_THRESH`` (the reset values are
-0x005000 and 0x010000), so every pair enters TRACK at or below the divergence
+0x00C000 and 0x010000), so every pair enters TRACK at or below the divergence
 threshold and counts only once TRACK raises its average above it. No register
 enforces the rule. With ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can
 pass EQUALIZE with ``MSE_p`` above the divergence threshold, and its count
@@ -979,6 +980,24 @@ then grows from the first decision of TRACK. Unless one of its updates leaves
 ``MSE_p`` at or below ``MSE_DIV_THRESH`` first, the count reaches
 ``DIV_COUNT`` after that many decisions, which sets ``DIVERGE`` and restarts
 as above.
+
+A slave also gives up on a timing loop that does not lock. In TRACK with
+``CTRL.MASTER`` clear, the sequencer counts the beats in a row whose cycle
+``T0(m)`` shows ``timing_lock`` low. A beat with ``timing_lock`` high clears
+the count, and so does every cycle whose state is not TRACK or whose
+``CTRL.MASTER`` is set. When the count reaches ``LOCK_LIMIT`` (a count
+already past a lowered limit counts as reaching it), ``IRQ_STATUS.DIVERGE``
+is set and the sequencer restarts from the next cycle, as for the MSE count.
+A ``LOCK_LIMIT`` of 0 turns the lock count off.
+
+The MSE count alone cannot catch a line that has lost timing. The PAM16
+slicer keeps the error of an inner level within one level, so a sampling
+instant that sweeps across the symbol gives an MSE near 1/3 level squared,
+while a healthy long cable at 400 MBd runs near 0.26 level squared. No
+threshold separates the two with any margin, but the lock detector does,
+because a loop that follows its line locks after one wait of
+``SEC_TIMING_LOCK_WAIT`` decisions, and one that cannot follow never locks
+(see `Lock detector`_). The reset limit of 32,768 symbols is eight waits.
 
 ``TRAIN_FAIL``, ``DIVERGE`` and ``TRAIN_DONE`` (set on entering TRACK) read 1
 in ``IRQ_STATUS`` from the second cycle of the state that follows the event.
@@ -1276,16 +1295,24 @@ of every pair is held. Without that constraint the FFE re-centres itself on
 any phase, the Mueller-Muller average returns to zero wherever the phase has
 drifted, and the phase walks away until the precursor span runs out. The
 tap cannot be held from the start of EQUALIZE, because INIT leaves it at 0
-and the eye of a real line does not open with it there. So in EQUALIZE every
-FFE tap adapts freely until the eye first opens, and the hold takes the
-tap's own value when the loop takes its first decision.
+and the eye of a real line does not open with it there. It cannot be taken
+at the loop's first decision either. A few PAM2 decisions within two levels
+of their levels come long before the FFE has converged, and a first
+precursor frozen at that point leaves the other taps only a poor constrained
+optimum. On the mid cable at 400 MBd the EQUALIZE MSE then stays near 1.2
+level squared, against 0.2 with the hold taken at lock. So every FFE tap
+adapts freely until the loop first claims lock, and the hold then takes the
+tap's own value. Lock needs ``SEC_TIMING_LOCK_WAIT`` decisions in a row
+with the eye open, by which time the FFE has settled at the phase the loop
+holds. The loop moves the phase far faster than the FFE re-centres itself,
+so the phase cannot walk far before the hold comes.
 
-The loop has started in cycle t, written started(t), if it took a decision
-in some cycle U before t (see `Loop filter and phase accumulator`_) and
-run holds in every cycle from U to t - 1. The hold is on in cycle t + 1 if,
-in cycle t, the state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear,
+The loop has settled in cycle t, written settled(t), if lock (see `Lock
+detector`_) is high in some cycle U at or before t and run holds in every
+cycle from U to t - 1. The hold is on in cycle t + 1 if, in cycle t, the
+state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear,
 ``FFE_HOLD.ENABLE`` is set, and either ``FFE_HOLD.SOURCE`` is clear or
-started(t) holds. While the hold is on in cycle t + 1:
+settled(t) holds. While the hold is on in cycle t + 1:
 
 * with ``SOURCE`` set in t, the tap keeps at the end of t + 1 the live value
   it has in t + 1, guard bits included,
@@ -1293,11 +1320,10 @@ started(t) holds. While the hold is on in cycle t + 1:
   t + 1 with zero guard bits at the end of t + 1,
 
 and no update or exchange changes it. With the reset values (``ENABLE`` and
-``SOURCE`` set), a slave whose loop takes its first decision in cycle U
-keeps the value the tap has in cycle U + 2, so every FFE update that lands
-at the end of U + 1 or earlier is in it and none after. With one cycle per
-beat and first decision n, that is the updates of decisions up to n + 4.
-INIT stops the loop, so every retrain takes the value afresh. ``SOURCE``
+``SOURCE`` set), a slave whose lock first reads 1 in cycle U keeps the value
+the tap has in cycle U + 1, so every FFE update that lands at the end of U
+or earlier is in it and none after. INIT stops the loop, so every retrain
+takes the value afresh, and a slave that never locks never holds the tap. ``SOURCE``
 clear gives the programmed hold from the first cycle of EQUALIZE, for
 software that loads a known set. The reference model and its floating-point
 twin apply the same hold.
@@ -1408,7 +1434,7 @@ do not see the phase move. In master mode the partner recovers our clock and
 
 The loop runs in cycle t, written run(t), when ``CTRL.MASTER`` is clear and
 the state is EQUALIZE, EXCHANGE or TRACK in t. The first-precursor hold in `Which
-classes run`_ follows the same condition and the loop's first decision. A
+classes run`_ follows the same condition and the loop's first lock. A
 freeze of adaptation does not stop the loop.
 
 Phase detector
@@ -1450,8 +1476,8 @@ eye of decision n is also closed unless the state was EQUALIZE in cycle
 ``T0(n + 8) + 10`` (U - 6), where the decision was taken on the PAM2
 constellation. The few decisions sliced on PAM16 just before EQUALIZE lie
 within a level of their decisions whatever the equalizers do, so without
-this rule they would start the loop, and the first precursor hold, at the
-first beat of EQUALIZE. A decision with a
+this rule they would start the loop at the first beat of EQUALIZE, on an
+FFE that has not begun to adapt. A decision with a
 closed eye moves nothing and is not counted. With no pair set every eye is
 open and z is 0. The example above is open, and a d(n) of 512 on any selected
 pair would close it. TRACK takes every decision.
@@ -1574,7 +1600,7 @@ loop, because the sampling instant then sweeps across the symbol, and every
 pass near the symbol edge leaves a selected pair two levels or more off its
 decision and restarts the wait. At 2,500 ppm the phase turns by a whole
 symbol in about 400 symbols, ten times within one wait. Such a line never
-locks and is caught by the MSE divergence count.
+locks and is caught by the lock count of `Checks and events`_.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2127,7 +2153,8 @@ ignore writes.
      - DIVERGE
      - W1C
      - 0
-     - MSE above the divergence threshold too long
+     - MSE above the divergence threshold too long, or a slave without
+       lock in TRACK for ``LOCK_LIMIT`` symbols
    * -
      -
      - 14
@@ -2304,7 +2331,7 @@ ignore writes.
      - SOURCE
      - RW
      - 1
-     - 1 to keep the tap's live value from the loop's first decision, 0 to
+     - 1 to keep the tap's live value from the loop's first lock, 0 to
        hold VALUE
    * -
      -
@@ -2397,6 +2424,13 @@ ignore writes.
      - RO
      - 0
      - current ``phase_code``
+   * - 0x054
+     - LOCK_LIMIT
+     - 19:0
+     - LEN
+     - RW
+     - 08000
+     - symbols a slave may spend in TRACK without lock, 0 for no limit
    * - 0x058
      - CAPTURE_CFG
      - 8:0
@@ -2762,11 +2796,11 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe
      - t + 1
      - first precursor hold on, and ``FFE_HOLD.SOURCE`` of cycle t
-   * - ``timing_started``
+   * - ``timing_settled``
      - sec_timing
      - sec_adapt
      - as held
-     - started(t), the loop has taken a decision since it last started
+     - settled(t), the loop has claimed lock since it last started
    * - ``ffe_init``, ``dfe_init``, ``thp_init``
      - sec_adapt
      - sec_ffe, sec_slicer, sec_txhist
@@ -2806,9 +2840,9 @@ Adaptation, training and diagnostics talk over these signals:
      - P[23:17], read as ``PHASE.CODE``
    * - ``timing_lock``
      - sec_timing
-     - sec_csr
+     - sec_csr, sec_train
      - as held
-     - ``STATUS.LOCK``
+     - ``STATUS.LOCK``, and the lock count of a slave in TRACK
    * - ``lock_lost``, ``ovf_timing``
      - sec_timing
      - sec_csr

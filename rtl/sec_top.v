@@ -108,6 +108,7 @@ module sec_top #(
   wire [4:0] cfg_ki_shift;
   wire [`SEC_PHASE_W-1:0] cfg_phase_master;
   wire [15:0] cfg_lock_window;
+  wire [19:0] cfg_lock_limit;
   wire [8:0] cfg_capture_first;
   wire [8:0] cfg_capture_count;
   wire [1:0] cfg_capture_pair;
@@ -225,7 +226,7 @@ module sec_top #(
   wire capture_done;
   wire timing_lock;
   wire lock_lost;
-  wire timing_started;
+  wire timing_settled;
   wire ovf_timing;
 
   // Events
@@ -311,6 +312,7 @@ module sec_top #(
       .cfg_ki_shift           (cfg_ki_shift),
       .cfg_phase_master       (cfg_phase_master),
       .cfg_lock_window        (cfg_lock_window),
+      .cfg_lock_limit         (cfg_lock_limit),
       .cfg_capture_first      (cfg_capture_first),
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
@@ -596,6 +598,7 @@ module sec_top #(
       .cfg_mse_eq      (cfg_mse_eq),
       .cfg_mse_div     (cfg_mse_div),
       .cfg_div_count   (cfg_div_count),
+      .cfg_lock_limit  (cfg_lock_limit),
       .cfg_mse_leak    (cfg_mse_leak),
       .cfg_exchange_len(cfg_exchange_len),
       .precoder_armed  (precoder_armed),
@@ -603,6 +606,7 @@ module sec_top #(
       .cmd_start       (cmd_start),
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
+      .timing_lock     (timing_lock),
       .ing_valid       (ing_valid),
       .ing_sample      (ing_sample),
       .res_valid       (res_valid),
@@ -642,7 +646,7 @@ module sec_top #(
       .cfg_master       (cfg_master),
       .cfg_ffe_hold_en  (cfg_ffe_hold_en),
       .cfg_hold_source  (cfg_hold_source),
-      .timing_started   (timing_started),
+      .timing_settled   (timing_settled),
       .cfg_clip_holdoff (cfg_clip_holdoff),
       .cfg_step         (cfg_step),
       .swap_pending     (swap_pending),
@@ -738,7 +742,7 @@ module sec_top #(
       .phase_code      (phase_code),
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
-      .timing_started  (timing_started),
+      .timing_settled  (timing_settled),
       .ovf_timing      (ovf_timing)
   );
 

@@ -151,8 +151,8 @@ endtask
 // run, to tell the loop's share in a failure from that of adaptation.
 // The cancellers keep their reset TRACK steps, because at a step of 14 the
 // loaded set drifts away within a few thousand beats even at a fixed phase.
-task automatic track_from_set(int ppm, int rate = 400);
-  training_to_track("mid", rate, $test$plusargs("master"));
+task automatic track_from_set(int ppm, int rate = 400, string cable = "mid");
+  training_to_track(cable, rate, $test$plusargs("master"));
   set_swap_in();
   u_interp.offset_ppm = ppm;
   phase_watch_start();
@@ -309,24 +309,24 @@ task automatic test_track_drift_long(string name, int intervals, int interval_be
 endtask
 
 // The same start-up with the hold left at its reset value, so the slave's
-// first precursor adapts until its loop takes the first decision and is
-// held there. No set is swapped in, so nothing tells the slave where the
-// phase was, and the loop must lock wherever the equalizers settled.
-// EQUALIZE keeps its reset length, because the eye of the mid cable does not
-// open within a short one and the loop then starts only in TRACK.
+// first precursor adapts until its loop first locks and is held there. No
+// set is swapped in, so nothing tells the slave where the phase was, and the
+// loop must lock wherever the equalizers settled. Phase lengths and checks
+// keep their reset values, because the cancellers of a short CANCEL leave
+// too much echo for the eye to open, and every check must pass on the way.
+localparam int RESET_STARTUP_BEATS = 8 + FLUSH + 2 * `SEC_CANCEL_LEN_RESET + 200;
+
 task automatic test_track_step_unaided(string name, int codes);
   int lock_beats;
   test_begin({name, ".trace"});
-  max_cycles = 4 * STARTUP_BEATS + 2 * `SEC_EQUALIZE_LEN_RESET;
+  max_cycles = 2 * (RESET_STARTUP_BEATS + `SEC_EQUALIZE_LEN_RESET + 4 * STEP_SPAN);
   training_line("mid", 400);
-  training_short(PHASE_BEATS);
-  mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
   step_write(CLASS_FFE, ROW_TRACK, 24);
   ctrl_write(ctrl_training(400, 1'b0, 1'b1));
   stream_start();
   training_start();
   phase_guard(name);
-  wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
+  wait_state(`SEC_ST_EQUALIZE, RESET_STARTUP_BEATS);
   u_interp.phase_step(codes);
   phase_watch_start();
   wait_state(`SEC_ST_TRACK, `SEC_EQUALIZE_LEN_RESET + 16);
@@ -342,10 +342,11 @@ task automatic test_track_step_unaided(string name, int codes);
 endtask
 
 // A far end faster than the loop can follow, from the loaded set in TRACK.
-// STATUS.LOCK must never read 1, and the MSE divergence count, back at its
-// reset thresholds, must end TRACK. The offset is negative, so the far end
-// drifts early and stays inside the cable model's history.
-localparam int FAST_BEATS = 40000;
+// STATUS.LOCK must never read 1, and the divergence checks, back at their
+// reset values, must end TRACK. The MSE stays near 1/3 level squared on such
+// a line, so it is the lock limit that ends it. The offset is negative, so
+// the far end drifts early and stays inside the cable model's history.
+localparam int FAST_BEATS = `SEC_LOCK_LIMIT_RESET + 8192;
 
 // The loop may hold a lock from before the offset, taken with no detector
 // pair selected, so LOCK_LOST is cleared once STATUS.LOCK has fallen.
@@ -359,6 +360,7 @@ task automatic test_track_fast(string name, int ppm, int rate);
   phase_watch_start();
   mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
   mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
   start = u_sample_source.beats;
   do begin
     wait_beats(LOCK_POLL);
@@ -390,6 +392,41 @@ task automatic test_track_fast(string name, int ppm, int rate);
   test_end(name);
 endtask
 
+// The worst operating line, the long cable at 400 MBd, runs near 0.26 level
+// squared in TRACK. Its slave must lock and stay in TRACK for twice the reset
+// lock limit with every divergence check at its reset value. Its decisions
+// are not judged, because the long cable's loaded set makes symbol errors.
+task automatic test_track_long(string name, int rate);
+  longint unsigned start;
+  int lock_beats = -1, drops = 0;
+  bit locked, lost, locked_before = 1'b0;
+  logic [31:0] irq_status;
+  test_begin({name, ".trace"});
+  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + 2 * `SEC_LOCK_LIMIT_RESET + STEP_SPAN);
+  track_from_set(100, rate, "long");
+  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
+  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
+  phase_guard(name);
+  start = u_sample_source.beats;
+  while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + 2 * `SEC_LOCK_LIMIT_RESET) begin
+    wait_beats(LOCK_POLL);
+    lock_read(locked, lost);
+    if (locked && lock_beats < 0) lock_beats = int'(u_sample_source.beats - start);
+    if (locked_before && !locked) drops++;
+    locked_before = locked;
+  end
+  $display("long cable at %0d MBd: lock read %0d beats in, %0d drops", rate, lock_beats, drops);
+  phase_report("long cable");
+  if (lock_beats < 0 || lock_beats > `SEC_TIMING_LOCK_WAIT + STEP_SPAN)
+    fail($sformatf("lock read %0d beats in, expected within %0d", lock_beats,
+                   `SEC_TIMING_LOCK_WAIT + STEP_SPAN));
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("DIVERGE set on the long cable (IRQ_STATUS %h)", irq_status));
+  adapt_finish("live window on the long cable");
+  test_end(name);
+endtask
+
 task automatic run_track_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -409,6 +446,7 @@ task automatic run_track_test(string name, output bit found);
     name == "top_track_fast_5000_400": test_track_fast(name, 5000, 400);
     name == "top_track_fast_5000_200": test_track_fast(name, 5000, 200);
     name == "top_track_drift_long": test_track_drift_long(name, 8, 8192);
+    name == "top_track_long_400": test_track_long(name, 400);
     default: found = 1'b0;
   endcase
 endtask
