@@ -47,7 +47,7 @@ Two builds come from one source through the `THP` parameter of `sec_top`.
 | Build | File list | Status |
 | --- | --- | --- |
 | DFE (plain transmit, receiver DFE) | `rtl/sec_dfe.f` | ships |
-| THP (transmit precoder, modulo slicer) | `rtl/sec_thp.f` | lint, elab, unit and top-level tests; the partner set and EXCHANGE are not yet in the reference model |
+| THP (transmit precoder, modulo slicer) | `rtl/sec_thp.f` | lint, elab, unit and top-level tests; see Known issues for its start-up |
 
 Bound checkers are listed in `rtl/checkers.f` (and `rtl/checkers_thp.f`) and
 are compiled into every simulation with assertions on.
@@ -60,9 +60,7 @@ values, line-driver words, `train_state`, `retrain_req`, `phase_code`,
 diagnostics packets, the `irq` pin, every write response and the
 coefficients, MSE and status read back over the management port match the
 bit-accurate Python model exactly in the top-level tests, with adaptation
-running. The THP build's training feedback filter, EXCHANGE state and armed
-precoder swap are the exception: the model does not carry them yet. The units,
-each with its own unit tests:
+running. The units, each with its own unit tests:
 
 - ingress with DC offset and gain trim, clip detection and per-pair bulk
   delay applied less the smallest of the four settings
@@ -92,10 +90,12 @@ each with its own unit tests:
   8 fraction bits below the sample, checks, divergence and retrain
 - the timing loop with lock detection, driving `phase_code` in slave mode,
   which in EQUALIZE takes a decision only while the eye is open; the first
-  FFE precursor adapts freely until the loop's first decision and is then
+  FFE precursor adapts freely until the loop first claims lock and is then
   held at its own live value; lock needs the detector average inside its
   window, the eye open on every selected pair for 4,096 decisions in a row
-  and a frequency term below about 490 ppm, so a turning phase never claims it
+  and a frequency term below about 490 ppm, so a turning phase never claims
+  it, and a slave that stays in TRACK without lock for `LOCK_LIMIT` symbols
+  (reset 32,768) raises `DIVERGE` and retrains
 - echo snapshots captured from the adapter's group reads and sent as
   Avalon-ST packets with readyLatency 1 and readyAllowance 2
 - the management slave with pipelined reads, bursts, the waitrequest
@@ -110,10 +110,13 @@ cable, ADC, phase interpolator, far-end transmitter and PCS models. Every
 top-level run writes a trace that `python3 -m dv.model.check` replays
 through the reference model in `dv/model`, which also carries a
 floating-point twin that adapts with the same structure. A second
-testbench joins two ports, one master and one slave, through one cable.
-SymbiYosys proves the diagnostics source, the saturating adders, the command
-unit's timing, the management transport's order and drain, and the swap of a
-small canceller chain (`dv/formal`, depths under Measured results). The test
+testbench joins two ports, one master and one slave, through one cable and
+a front end whose round trip is 8 symbols, in either build; in the THP build
+it plays the software that carries each port's precoder set to the other.
+SymbiYosys proves the diagnostics source, the saturating adders, the pair
+monitors, the command unit's timing, the management transport's order and
+drain, and the swap of a small canceller chain (`dv/formal`, depths under
+Measured results). The test
 plan is `doc/test_plan.rst`.
 
 The top-level tests whose names end in `_full` run at full size. The others,
@@ -157,7 +160,9 @@ minutes on the 8-core machine while a layout and two syntheses ran beside it.
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
 only appends. A new row is pending and becomes active once its unit's own
 tests pass. A survivor gets a new test, a proof of equivalence with eqy, or
-at most twice a waiver with its reason.
+at most twice a waiver with its reason. A row whose fault does not build stays pending
+with its reason, and `make mutants` counts a test build that stops on a
+Verilator error as an error, never as a kill.
 
 Lint waivers are kept in `rtl/lint/waivers.vlt` and in the Makefile, each
 with its reason. Before placement, synthesis times the data paths only,
@@ -187,11 +192,14 @@ specification.
 | Command unit at 8 echo taps: SWAP marks, SWAP_PENDING, CAPTURE and START act in their specified cycles | proved, unbounded | `make formal` (`sec_csr_ctl`) |
 | Management transport with the register file and windows cut to free inputs, four-word regions, bursts up to 8: every command within the allowance taken and none beyond, answers in command order and of the command's kind (a read burst exactly burstcount beats, a write one response), no answer unless one is owed, at most 4 pending reads, write beats in order at their burst addresses, at most 10 cycles without an answer while one is owed | bounded, depth 12 | `make formal` (`sec_csr_mm_order`) |
 | The same under `reset_req`: commands taken under it answer SLAVEERROR with zero read data and none of their beats acts, waitrequest high except while a burst opened before `reset_req` is still open, a write answered no earlier than its last beat acts | bounded, depth 12 | `make formal` (`sec_csr_mm_drain`) |
-| Swap in an 8-tap canceller chain, with and without the product register: during a wavefront the live bank changes only by each tap's own exchange, one exchange per tap, every output from one set | bounded, 40 cycles (a whole wavefront takes 17) | `make formal` (`sec_cancel_swap`) |
+| Swap in an 8-tap canceller chain, with and without the product register: during a wavefront the live bank changes only by each tap's own exchange, one exchange per tap, every output from one set | proved, unbounded | `make formal` (`sec_cancel_swap`) |
+| Pair monitors (raw power, residual power, MSE) at every `MSE_CFG.LEAK`: each step lands A + ((x * 2^8 - A) >>> LEAK) exactly for any 39-bit average and 31-bit square, so no average wraps; MSE reads min(M >>> 8, 2^24 - 1); all are 0 after a clear | proved, unbounded | `make formal` (`sec_train_monitor`, one task per leak value) |
+| Timing lock average: S + z - (S >>> 10) lands exactly | proved, unbounded | `make formal` (`sec_saturation` `timing`) |
 | Every formal task on one core | 893 s on a shared machine | `make formal` |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
+| FEXT left by the least-squares set, long cable at 400 MBd (partner tap 1 of 1.44, 49.6 % of symbols wrapped), dB below the FEXT: rebuilt operand from lag 4 with tables on u (bit-accurate / twin), u at every lag, rebuilt operand from lag 4 only | -26.9 / -27.4, -26.4, -0.8 | `make test` (`thp_rebuild_residual`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle (0.458 before reads could pass held writes) | `make test` (`csr_mixed`) |
 | Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / twin) | short 46.8 to 48.4 / 47.1 to 48.1 dB at 400 MBd and 46.6 to 47.9 / 47.2 to 47.6 at 200; mid 49.4 to 51.2 / 51.1 to 51.9 and 49.6 to 50.3 / 50.2 to 51.3; long 200 MBd 51.5 to 53.0 / 52.0 to 53.3; long 400 MBd fails (target 45 dB) | `make test` (`model_startup`, failing on long 400 MBd) |
 | The same start-ups: slicer SNR (model / twin / MMSE bound) | short 36.5 to 37.3 / 36.6 to 37.4 / 37.3 to 38.2 dB; mid 32.8 to 35.2 / 32.8 to 35.2 / 33.8 to 36.0 dB; long 200 MBd 30.8 to 31.7 / 30.9 to 31.7 / 31.7 to 32.5 dB, no symbol errors in the last 4,000 decisions; long 400 MBd 0.46 to 0.94 of the decisions wrong in the model and the twin | `make test` (`model_startup`, failing on long 400 MBd) |
@@ -208,6 +216,8 @@ specification.
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 29 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 904 of 916, THP 909 of 934; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,202 beats after the swap, TRACK again 184,688 beats after it, MSE 0.046 to 0.058 after the retrain (the good set 0.038 to 0.043) | `make test` (`top_bad_set_retrain`) |
+| Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, MSE 0.36 to 0.39 level squared, `DIVERGE` and retrain 32,906 beats after the offset at 400 MBd (33,007 at 200 MBd) | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
+| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in 8,192, SNR 32.6 to 33.5 dB | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack, measured before the dithered step | +365.5 ps, 109,026 cells, 13,527 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
@@ -221,7 +231,10 @@ specification.
 | sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +43.9 ps, 105,096 cells | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
 | sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +875.8 ps, 24,542 cells, 2,868 um2 (before the dither +889.4 ps, 21,771 cells, 2,565 um2) | `make synth UNIT=sec_adapt_group` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +347.0 ps, 45,221 cells, 5,735 um2 | `make synth UNIT=sec_slicer_bank` |
-| sec_csr (DFE build), worst setup slack, measured before the response was held at OKAY between answers (two gates in sec_csr_reply) | +1,106.1 ps, 15,575 cells, 2,123 um2 | `make synth UNIT=sec_csr` |
+| sec_csr (DFE build), worst setup slack | +1,068.1 ps, 15,687 cells, 2,134.5 um2 | `make synth UNIT=sec_csr` |
+| sec_adapt at its layout sizes (two victim pairs adapted), worst setup slack | +1,013.5 ps, 35,414 cells, 4,413.2 um2 | `make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set FEXT_TAPS=6 -set FFE_TAPS=12 -set FFE_PRE=8 -set DFE_TAPS=8 -set VICTIMS=2"` |
+| sec_train at its layout sizes (three pair monitors), worst setup slack | +350.2 ps, 31,397 cells, 3,648.3 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
+| sec_txhist, THP build, at its smallest layout sizes (two precoder taps, one alignment bit), worst setup slack | +877.8 ps, 54,512 cells, 6,356.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1"` |
 | sec_ingress, worst setup slack | +1,049.8 ps, 11,852 cells | `make synth UNIT=sec_ingress` |
 | sec_txhist at full size, worst setup slack | +1,163.9 ps, 106,106 cells (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
