@@ -263,15 +263,17 @@ yet, and the row stays open until that test passes.
        0, so the eye never opens, lock never comes and every retrain repeats
        it.
      - high
-     - In EQUALIZE every FFE tap adapts freely until the timing loop takes
-       its first decision with an open eye. From then the first precursor
-       keeps its own live value, guard bits included, until the loop stops,
-       so every retrain takes it afresh (``FFE_HOLD.SOURCE``, reset 1). A
-       decision sliced on PAM16 before EQUALIZE counts as a closed eye. Lock
-       needs the eye open on every selected pair for the whole wait.
+     - In EQUALIZE every FFE tap adapts freely until the timing loop first
+       claims lock. From then the first precursor keeps its own live value,
+       guard bits included, until the loop stops, so every retrain takes it
+       afresh (``FFE_HOLD.SOURCE``, reset 1). A hold taken at the loop's
+       first decision froze the tap while the FFE was still far from its
+       fit. A decision sliced on PAM16 before EQUALIZE counts as a closed
+       eye. Lock needs the eye open on every selected pair for the whole
+       wait.
      - ``ffe_adapt_400``, ``adapt_unit_400``, ``timing_unit_400``,
-       ``timing_spin_2500_*``, ``timing_spin_5000_*``, ``top_track_ppm_lock``;
-       ``top_link`` and ``top_track_step_unaided`` fail (known issues)
+       ``timing_spin_2500_*``, ``timing_spin_5000_*``, ``top_track_ppm_lock``,
+       ``top_track_step_unaided``, ``top_link``
    * - 27
      - The CANCEL check compares the residual with raw power at 21 dB, but
        the residual carries the ADC noise and the schedule reaches its best
@@ -289,10 +291,13 @@ yet, and the row stays open until that test passes.
        partner's line carries its precoded v, so the FEXT filter would have
        to learn F / (1 + B), a tail that 16 taps cannot hold.
      - medium
-     - Specified: each partner pair's v is rebuilt from our decisions by a
-       precoder recursion with the set we computed, and the THP build's
-       first FEXT lag moves to 4. Not built yet.
-     - none yet (known issue)
+     - Lags 2 and 3 stay level tables on u, because they hold most of the
+       FEXT energy and no recursion reaches them in time. Lags 4 to 17 take
+       each partner pair's v, rebuilt from our decisions by a precoder
+       recursion with the set we computed (``sec_fext_rebuild``). The
+       rebuild is built and tested as a unit but not yet wired into the top.
+     - ``thp_rebuild_400``, ``thp_rebuild_200``, ``thp_rebuild_residual``;
+       FEXT on the rebuilt v at the top level is a known issue
    * - 29
      - At the finest gears ``(x * 2^P) >>> s`` floors, so every positive
        regressor moves a tap by 0 and every negative one by -1 LSB, and in
@@ -319,3 +324,15 @@ yet, and the row stays open until that test passes.
        swap, and ARM is refused outside EXCHANGE.
      - ``train_exchange_400``, ``train_exchange_200``, ``csr_thp_arm``,
        ``csr_arm``; linked THP ports with one side late are not written
+   * - 31
+     - A slave whose far end moves faster than its loop can follow never
+       locks, but its MSE stays near 1/3 level squared, because a sliced
+       error is at most one level, so no ``MSE_DIV_THRESH`` that spares the
+       long cable (about 0.26 level squared) catches it.
+     - high
+     - A slave counts the beats in a row that it spends in TRACK without
+       lock. At ``LOCK_LIMIT`` (reset 32,768, eight lock waits) it sets
+       ``DIVERGE`` and restarts like the MSE count.
+     - ``top_track_fast_2500_400``, ``top_track_fast_2500_200``,
+       ``top_track_fast_5000_400``, ``top_track_fast_5000_200``,
+       ``train_diverge_400``
