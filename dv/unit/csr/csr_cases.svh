@@ -872,6 +872,7 @@
       "csr_mixed": case_mixed();
       "csr_status": case_status();
       "csr_back_to_back": case_back_to_back();
+      "csr_capture_cycles": case_capture_cycles();
       "csr_rate_swap": case_rate_swap();
       "csr_arm": case_arm();
       default: fail($sformatf("unknown test %s", name));

@@ -311,6 +311,7 @@
   `include "csr_traffic.svh"
   `include "csr_status.svh"
   `include "csr_back_to_back.svh"
+  `include "csr_capture_cycles.svh"
 
   // ---------------------------------------------------------------------
   // Run

@@ -6,7 +6,8 @@ CSR_RTL   := rtl/sec_csr.v rtl/sec_csr_mm.v rtl/sec_csr_cmd.v rtl/sec_csr_reply.
 CSR_TB    := dv/unit/csr/tb_csr.sv dv/bfm/sec_avmm_master_bfm.sv dv/bfm/sec_avmm_monitor.sv
 CSR_DEPS  := $(CSR_RTL) $(CSR_TB) dv/unit/csr/csr_ref.svh dv/unit/csr/csr_tests.svh \
              dv/unit/csr/csr_cases.svh dv/unit/csr/csr_order.svh dv/unit/csr/csr_traffic.svh \
-             dv/unit/csr/csr_status.svh dv/unit/csr/csr_back_to_back.svh rtl/sec_defs.vh
+             dv/unit/csr/csr_status.svh dv/unit/csr/csr_back_to_back.svh \
+             dv/unit/csr/csr_capture_cycles.svh rtl/sec_defs.vh
 CSR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
              -Irtl -Idv/unit/csr --x-assign unique --x-initial unique -j $(JOBS) \
              --top-module tb_csr -o Vtb_csr
@@ -16,7 +17,7 @@ CSR_THP   := -GTHP=1 -GECHO_TAPS=64 -GNEXT_TAPS=32 -GFEXT_TAPS=8 -GFFE_TAPS=16 -
 
 CSR_TESTS := csr_lint csr_random csr_errors csr_lanes csr_irq csr_clip csr_swap csr_swap_race \
              csr_reset_req csr_reset csr_map csr_order csr_mixed csr_status csr_back_to_back \
-             csr_rate_swap csr_arm \
+             csr_rate_swap csr_arm csr_capture_cycles \
              csr_thp_map csr_thp_random csr_thp_swap csr_thp_arm
 TESTS += $(CSR_TESTS)
 
@@ -57,6 +58,7 @@ CSR_SEED_csr_arm       := 121
 CSR_SEED_csr_thp_arm   := 122
 CSR_SEED_csr_back_to_back := 117
 CSR_SEED_csr_rate_swap := 118
+CSR_SEED_csr_capture_cycles := 123
 CSR_SEED_csr_thp_map   := 111
 CSR_SEED_csr_thp_random := 112
 CSR_SEED_csr_thp_swap  := 113
