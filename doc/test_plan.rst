@@ -214,8 +214,8 @@ Top-level tests
        aggressors through the unfolded decisions
      - in place
    * - top_thp_startup_mid_400
-     - master start-up from reset on the mid cable at 400 MBd with short
-       phases. In EXCHANGE the testbench reads the training feedback set,
+     - master start-up from reset on the mid cable at 400 MBd with the
+       reset phase lengths, gears and step table. In EXCHANGE the testbench reads the training feedback set,
        loads it into the partner model's precoder, writes the cable's
        partner set into our shadow precoder, arms and sets
        ``LINK.PARTNER_ARMED``, and TRACK must follow with the armed swap and

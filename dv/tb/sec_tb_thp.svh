@@ -340,14 +340,24 @@ task automatic exchange_as_software(string cable, int rate);
 endtask
 
 // Master start-up from reset on the reduced build. Only the alignment depths,
-// the role, shorter phases and checks that pass on any progress are written,
-// during INIT. The partner model takes our set in EXCHANGE.
-task automatic test_thp_startup(string name, string cable, int phase_beats, int track_beats);
+// the role and checks that pass on any progress are written, during INIT. The
+// partner model takes our set in EXCHANGE.
+//
+// The phases keep their reset lengths and gears. The partner precodes with
+// our set as it stands at the end of EQUALIZE and nothing refines it in
+// TRACK, so EQUALIZE must run into the fine gears of the reset step table.
+// Phases of 8,192 beats end EQUALIZE in gear 2, before FEXT, echo and NEXT
+// adapt at all, and leave an EXCHANGE MSE of 4 to 7 level squared.
+task automatic test_thp_startup(string name, string cable, int track_beats);
+  int cancel_beats = int'(`SEC_CANCEL_LEN_RESET);
+  int equalize_beats = int'(`SEC_EQUALIZE_LEN_RESET);
+  int exchange_beats = int'(`SEC_EXCHANGE_LEN_RESET);
   logic [`SEC_STATE_W-1:0] order[$];
   logic [31:0] status, irq_status;
   int symbol_errors;
   int length;
   test_begin({name, ".trace"});
+  max_cycles = 2 * (8 + FLUSH + 2 * cancel_beats + equalize_beats + exchange_beats + track_beats);
   training_line(cable, 400);
   apply_reset(16, 1'b0);
   u_decision_sink.clear();
@@ -360,9 +370,9 @@ task automatic test_thp_startup(string name, string cable, int phase_beats, int 
   for (int p = 0; p < PAIRS; p++)
     mm_write(`SEC_REG_DELAY0 + p, (echo_round_trip(400) - `SEC_ALIGN_OFFSET) << 8);
   ctrl_write(`SEC_CTRL_RESET | (32'd1 << `SEC_CTRL_MASTER));
-  training_short(phase_beats);
+  training_checks_open();
   stream_start();
-  wait_state(`SEC_ST_EXCHANGE, 8 + FLUSH + 3 * phase_beats + 200);
+  wait_state(`SEC_ST_EXCHANGE, 8 + FLUSH + 2 * cancel_beats + equalize_beats + 200);
   exchange_as_software(cable, 400);
   wait_beats(track_beats);
   report_recent_errors(track_beats / 2, "TRACK", symbol_errors);
@@ -383,8 +393,9 @@ task automatic test_thp_startup(string name, string cable, int phase_beats, int 
                      state_name(order[i])));
     case (order[i])
       `SEC_ST_INIT:     length = 8 + FLUSH;
-      `SEC_ST_EXCHANGE: length = `SEC_EXCHANGE_LEN_RESET;
-      default:          length = phase_beats;
+      `SEC_ST_EQUALIZE: length = equalize_beats;
+      `SEC_ST_EXCHANGE: length = exchange_beats;
+      default:          length = cancel_beats;
     endcase
     if (order[i] != `SEC_ST_IDLE && order[i] != `SEC_ST_TRACK && state_visits[i].beats != length)
       fail($sformatf("%s lasted %0d beats, expected %0d", state_name(order[i]),
@@ -463,7 +474,7 @@ task automatic run_thp_test(string name, output bit found);
     name == "top_thp_random_init": test_thp_random_init(name);
     name == "top_thp_swap_precoder": test_thp_swap_precoder(name);
     name == "top_thp_fext_wrap": test_thp_fext_wrap(name);
-    name == "top_thp_startup_mid_400": test_thp_startup(name, "mid", 8192, 4000);
+    name == "top_thp_startup_mid_400": test_thp_startup(name, "mid", 4000);
     default: found = 1'b0;
   endcase
 endtask

@@ -53,16 +53,21 @@ task automatic step_write(int filter_class, int row, int shift);
   mm_write(`SEC_REG_STEP0 + 2 * (3 * filter_class + row) + 1, word);
 endtask
 
-// Short phases and checks that pass on any progress: CANCEL needs some
-// cancellation, EQUALIZE an MSE below saturation, and TRACK never declares
-// divergence. Phases of 4,096 beats are about the shortest in which the
-// cancellers gain enough at the reset steps for CANCEL to pass reliably.
+// Short phases and checks that pass on any progress. Phases of 4,096 beats
+// are about the shortest in which the cancellers gain enough at the reset
+// steps for CANCEL to pass reliably.
 task automatic training_short(int phase_beats);
   mm_write(`SEC_REG_CANCEL_LEN, phase_beats);
   mm_write(`SEC_REG_EQUALIZE_LEN, phase_beats);
   mm_write(`SEC_REG_GEAR_LEN_0, phase_beats / 4);
   mm_write(`SEC_REG_GEAR_LEN_1, phase_beats / 4);
   mm_write(`SEC_REG_GEAR_LEN_2, phase_beats / 4);
+  training_checks_open();
+endtask
+
+// Checks that pass on any progress: CANCEL needs some cancellation, EQUALIZE
+// an MSE below saturation, and TRACK never declares divergence
+task automatic training_checks_open();
   mm_write(`SEC_REG_CANCEL_CHECK, 32'h0);
   mm_write(`SEC_REG_MSE_EQ, 32'h00ff_ffff);
   mm_write(`SEC_REG_MSE_DIV, 32'h00ff_ffff);
