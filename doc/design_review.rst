@@ -336,3 +336,15 @@ yet, and the row stays open until that test passes.
      - ``top_track_fast_2500_400``, ``top_track_fast_2500_200``,
        ``top_track_fast_5000_400``, ``top_track_fast_5000_200``,
        ``train_diverge_400``
+   * - 32
+     - THP build: the partner precodes with the training feedback set as it
+       stands at the end of EQUALIZE, and nothing refines that set later.
+       With 8,192-beat phases and ``GEAR_LEN_1`` at 2,048, EQUALIZE ends in
+       gear 2, and the mid cable at 400 MBd reaches TRACK with 5,413 of
+       8,000 decisions wrong.
+     - medium
+     - None in the design. The set's precision is fixed by the last
+       EQUALIZE gear, so software that shortens ``EQUALIZE_LEN`` shortens
+       ``GEAR_LEN_1`` with it. The specification says so beside the gear
+       registers.
+     - ``top_thp_startup_mid_400`` at the reset lengths

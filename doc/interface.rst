@@ -876,6 +876,11 @@ example, with L = 1,024 gear 1 starts at beat 1,024, gear 2 at 3,072 and gear
 that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET,
 EXCHANGE) keep gear 0.
 
+In the THP build the partner precodes with the training feedback set as it
+stands at the end of EQUALIZE, and nothing refines it in TRACK. Software that
+shortens ``EQUALIZE_LEN`` must shorten ``GEAR_LEN_1`` with it, so that
+EQUALIZE still reaches the gears with the finest steps.
+
 Entering and leaving training
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

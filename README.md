@@ -182,6 +182,8 @@ specification.
 | THP build latency with skew, MM bursts and diagnostics backpressure, both rates | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`) |
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
 | Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
+| THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, 0 symbol errors in the last 8,000 TRACK decisions, MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) | `make test` (`top_thp_startup_mid_400`) |
+| THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build; `OVF_THP` stays 0 | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols | `make test` (`timing_acquire_400`) |
 | Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms) | `make test` (`timing_drift_400`, `timing_drift_200`) |
