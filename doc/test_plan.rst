@@ -30,7 +30,9 @@ Unit tests
        reset under traffic; an access in the first cycle after reset;
        mixed read and write throughput (``csr_mixed``); status inputs and
        event timing (``csr_status``); commands judged against accepted
-       commands that have not acted yet (``csr_back_to_back``)
+       commands that have not acted yet (``csr_back_to_back``); CAPTURE,
+       SWAP and START judged in every cycle from an accepted CAPTURE through
+       the cycles after its snapshot ends (``csr_capture_cycles``)
      - in place
    * - sec_ingress, sec_txhist
      - trim, rounding, saturation and clip; bulk delay with skew at both
