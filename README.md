@@ -229,7 +229,7 @@ specification.
 | sec_train (DFE build), worst setup slack | +313.5 ps, 40,507 cells, 4,708 um2 | `make synth UNIT=sec_train` |
 | sec_timing, worst setup slack | +897.1 ps, 8,845 cells, 1,072 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,509.6 ps, 39,422 cells | `make synth UNIT=sec_diag` |
-| sec_thp (precoder), worst setup slack, measured before this release's changes (a size parameter only) | +480.4 ps, 145,325 cells | `make synth UNIT=sec_thp` |
+| sec_thp (precoder) at full size, worst setup slack | +480.4 ps, 145,325 cells, 17,615 um2 | `make synth UNIT=sec_thp` |
 | sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +43.9 ps, 105,096 cells | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
 | sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +875.8 ps, 24,542 cells, 2,868 um2 (before the dither +889.4 ps, 21,771 cells, 2,565 um2) | `make synth UNIT=sec_adapt_group` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +347.0 ps, 45,221 cells, 5,735 um2 | `make synth UNIT=sec_slicer_bank` |
