@@ -453,11 +453,15 @@ module sec_tb_link #(
   endtask
 
   // Lock of the slave, polled over MM through TRACK
+  //
+  // EQUALIZE may lose a lock on a closed PAM2 eye, so the sticky LOCK_LOST is
+  // cleared first and only a loss in TRACK counts.
   task automatic slave_lock_watch(int beats, output int lock_beats);
     longint unsigned start = beats_taken();
     logic [31:0] status, irq_status;
     bit reported = 1'b0;
     lock_beats = -1;
+    mm_write(SLAVE, `SEC_REG_IRQ_STATUS, 32'(1) << `SEC_IRQ_LOCK_LOST);
     while (beats_taken() < start + beats) begin
       wait_beats(128);
       mm_read(SLAVE, `SEC_REG_STATUS, status);
