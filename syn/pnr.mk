@@ -16,8 +16,9 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # run is named after its module unless PNR_MODULE_<run> says otherwise, and
 # PNR_SET_<run> holds its parameters. Units with a tap count take the sizes
 # above. sec_slicer_lane is one pair of the slicer with the DFE tap 1 loop,
-# sec_ffe_pair one pair of the FFE and sec_fext_victim the FEXT paths into
-# one pair. The precoder keeps its tap 1 loop and carry-save tail at any tap
+# sec_ffe_pair one pair of the FFE (the 8 precursors, the main tap and one
+# postcursor, because 12 taps synthesize to 41,295 cells) and
+# sec_fext_victim the FEXT paths into one pair. The precoder keeps its tap 1 loop and carry-save tail at any tap
 # count. sec_adapt builds the updates of two victim pairs (VICTIMS) and
 # sec_train the monitors of three pairs (MONITORS), each with every loop and
 # pipeline stage of the full block. The THP sec_txhist runs at the THP symbol
@@ -38,7 +39,7 @@ PNR_SET_sec_diag         := ECHO_TAPS=16
 PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
 PNR_SET_sec_thp          := TAPS=4
 PNR_SET_sec_fext_victim  := TAPS=6
-PNR_SET_sec_ffe_pair     := TAPS=12 PRE=8
+PNR_SET_sec_ffe_pair     := TAPS=10 PRE=8
 PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8
 PNR_SET_sec_train        := ECHO_TAPS=16 MONITORS=3
 PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=2
