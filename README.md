@@ -153,8 +153,9 @@ minutes on the 8-core machine while a layout and two syntheses ran beside it.
 | `make formal` | every task of every `dv/formal/*.sby`; an unfinished or undecided proof fails |
 | `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
 | `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy proof |
-| `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` |
+| `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` and `pnr-gate-top` |
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
+| `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
@@ -304,56 +305,56 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
   (`model_mmse`). The other five cases agree with their predictions.
-- Two linked ports from reset values with only role and rate written train
-  on the short cable at 200 MBd (`top_link_short_200`) but not on the other
-  five cases (`top_link`, `top_link_mid_200`, `top_link_short_400`,
-  `top_link_long_400`, `top_link_long_200`). The two-port cable's echo
-  arrives 14 beats after the line word, which needs `DELAY_p.ALIGN` 6, while
-  ALIGN resets to 0 for the single-port front end's 8 beats, and both ports
-  then fail the CANCEL check and restart. The full-size
-  `top_link_mid_400_full`, which runs outside `make test`, has not been run.
-- A slave with `FFE_HOLD` at its reset value and a phase step in the first
-  cycle of EQUALIZE keeps its phase in TRACK but never locks, and 6,216 of
-  its last 8,192 decisions are wrong (`top_track_step_unaided`). The same
-  start-up with the hold programmed from a loaded set passes
-  (`top_track_step_after_cancel`).
-- Far ends at 2,500 and 5,000 ppm never lock, as the lock rule requires, but
-  their MSE settles at 0.35 to 0.38 level squared, under the reset
-  `MSE_DIV_THRESH` of 1.0, so no divergence is raised within 40,000 beats
-  (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`).
-- The reference model does not carry the THP build's training feedback
-  filter, EXCHANGE, `CMD.ARM`, `LINK` and the `0xD80` window, so
-  `top_thp_swap_precoder` passes its own checks but fails the trace check.
-  Two linked THP ports, a set armed late, and a retrain or rate change while
-  a precoder swap is armed have no top-level test yet.
-- FEXT in the THP build's TRACK still runs on the unfolded decision u. The
-  rebuild of the partner's v by a precoder recursion, with the THP build's
-  first FEXT lag moved to 4, is specified but not built.
-- The off-cadence tests (`top_cadence_steady_400`, `top_cadence_steady_200`)
-  print the symbol errors after the cadence is regular again instead of
-  bounding them, because the testbench cable keeps one line-driver word per
-  beat and goes a symbol off after such beats. The model still checks every
-  decision. The rate-change tests put no absolute bound on the MSE after
-  their retrain, which only the model's exact comparison checks.
+@@LINK@@
+- From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
+  lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
+  TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
+  yet that a healthy long cable never reaches `LOCK_LIMIT`.
+- FEXT in the THP build still runs on the unfolded decision u at every lag.
+  The rebuild of the partner's precoded sequence (`sec_fext_rebuild`: lags 2
+  and 3 stay level tables on u, lags 4 to 17 take the rebuilt operand) is
+  specified and tested as its own unit (`thp_rebuild_400`, `thp_rebuild_200`,
+  `thp_rebuild_residual`), but sec_fext, the modulo slicer, sec_adapt, the
+  top and the reference model's engine do not use it yet. It is in
+  `rtl/sec_thp.f` but not instantiated.
+- The rate-change tests bound the MSE after their retrain only by
+  `MSE_EQ_THRESH`, which their short training sets to its largest value, so
+  the bound rules out no more than a saturated MSE. The model's exact
+  comparison checks every decision.
 - The management port's order, allowance and `reset_req` drain are proved
-  to depth 12 only, because k-induction with the harness invariants did not
-  finish. The monitor averages have no formal proof.
+  to depth 12 only. k-induction with the harness invariants answered no
+  induction step within 5 minutes, and PDR had not converged after 20
+  minutes (frame 9 for the order, 13 for the drain). The squares that feed
+  the pair monitors are left out of the monitors' proof, because comparing
+  the multipliers does not finish, and rest on the 16-bit operand width. The
+  diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
+  derived from the proved stall bound and checked in simulation only.
+- Mutant m071 (the command unit's hold of the cycle after a CAPTURE pulse)
+  survives every test, because `capture_busy` from sec_diag already covers
+  that cycle whenever the inputs follow the specification. It stays pending
+  without a proof of equivalence. m067 stays pending because its fault is a
+  combinational loop that does not build.
 - The branch that holds sec_train's beat position at its maximum needs
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
   assignments are seen only through the port toggle figure.
-- Units over 40,000 cells at their layout sizes have not been laid out:
-  sec_adapt (57,200 cells), sec_train (40,985, whose four pair monitors have
-  no size parameter), sec_txhist in the THP build (133,082, sized by the
-  alignment span) and sec_fext (45,958 even at 3 taps, so its victim unit is
-  laid out instead). sec_csr, sec_thp (the precoder loop), sec_fext_victim,
-  sec_ffe_pair and the DFE build's sec_txhist are set up in `syn/pnr.mk` but
-  their layouts have not been run to the end. The
-  gate-level top-level test on the synthesized netlist has not been run.
-- The synthesis rows of sec_thp, of sec_slicer in the DFE build, of the
-  reduced sec_ffe and of both whole-block builds were measured before this
-  release's RTL changes and have not been rerun. The sec_csr row predates the
-  two gates that hold its response at OKAY between answers.
+- sec_txhist in the THP build has 54,512 cells at its smallest layout sizes
+  (two precoder taps, one alignment bit), because its regressor windows span
+  every `rgr_lag` value at the 10-bit THP width, so it has not been laid out.
+  sec_adapt (35,414 cells with two victim pairs) and sec_train (31,397 with
+  three pair monitors) are now under the limit. Their layouts and those of
+  sec_csr, sec_fext_victim, sec_ffe_pair (10 taps, because 12 synthesize to
+  41,295 cells) and the DFE build's sec_txhist (39,925 cells) have not been
+  run to the end. The sec_timing and sec_slicer_modulo rows predate this
+  release's changes to those modules.
+- The gate-level top-level test (`make pnr-gate-top`) has not been run on a
+  netlist. Its testbench passes the model check on the RTL in Verilator. The
+  whole-block synthesis that it and `pnr-gate` need (`make synth-top`) was
+  stopped by the machine running out of memory after 82 minutes with other
+  jobs beside it, so the whole-block rows and the `pnr-gate` result predate
+  this release's changes.
+- The synthesis rows of sec_slicer in the DFE build and of the reduced sec_ffe
+  predate this release's changes and have not been rerun.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
