@@ -279,10 +279,11 @@ full 8 precursors, and 8 DFE taps. These sizes still give every update group
 at least one tap, the FFE three postcursors and the DFE four tail taps past
 its table, and they keep the 8-symbol latency, which depends on the FFE
 precursor count. The unit tests run the adaptation at the same echo, NEXT and
-FEXT sizes. The THP precoder has no size parameter and keeps its 24 taps.
+FEXT sizes. The whole-block runs keep the THP precoder's 24 taps.
 `make synth-top` puts the DFE build into `build/synth/sec_top_dfe/` and
 `make synth-top BUILD_KIND=thp` the THP build into `build/synth/sec_top_thp/`.
-A DFE run takes about 45 minutes and 4 GB of memory, most of it in ABC.
+A DFE run took about 45 minutes and 4 GB of memory on a quiet machine, most
+of it in ABC.
 
 ## Known issues
 
