@@ -839,7 +839,7 @@ def hold_word(value, source):
     return value & 0x3FFFF | 1 << 31 | source << 30
 
 
-def random_adapting_trace(build, rng, rate, master):
+def random_adapting_trace(build, rng, rate, master, count=2600):
     """A run that trains with random steps, freezes from every source, restarts and swaps."""
     trace = new_trace(build)
     step = 2 if rate == 200 else 1
@@ -878,7 +878,6 @@ def random_adapting_trace(build, rng, rate, master):
         coefs.values["thp"] = rng.integers(-3000, 3000, (PAIRS, sec("THP_TAPS")))
     load_shadow(trace, build, cycle + 1, coefs)
 
-    count = 2600
     first = 400
     cycles = first + step * np.arange(count)
     txsym = rng.integers(0, 16, (count, PAIRS))
@@ -893,9 +892,10 @@ def random_adapting_trace(build, rng, rate, master):
     x = np.clip(x, -512, 511)
     add_beats(trace, cycles, x, txsym)
 
-    # events in mid-run, each at a random beat
+    # events in mid-run, each at a random beat, spread over a longer run
     def at(low, high):
-        return int(cycles[int(rng.integers(low, high))])
+        scale = count / 2600
+        return int(cycles[int(rng.integers(int(low * scale), int(high * scale)))])
 
     freeze = at(300, 1800)
     add_writes(trace, freeze, [(CTRL, ctrl_word(RATE=rate == 200, MASTER=master, FILTERED=filtered, FREEZE=1))])
@@ -994,7 +994,9 @@ def test_adapt(out):
     for seed, rate, master, build in ((1, 400, 1, SMALL), (2, 200, 0, SMALL), (3, 400, 0, SMALL), (4, 200, 1, SMALL),
                                       (5, 400, 1, thp), (6, 200, 0, thp)):
         rng = np.random.default_rng(100 + seed)
-        trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master)
+        # the slave at 200 MBd runs long enough after its restart for the loop to lock
+        count = 14000 if (seed, rate) == (2, 200) else 2600
+        trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master, count)
         label = f"run {seed} at {rate} MBd" + (" (THP)" if build.thp else "")
         states, reference = compare_with_reference(trace, build, x, txsym, cycles, out, label)
         seen_states.update(states)
