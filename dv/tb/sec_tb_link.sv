@@ -917,6 +917,10 @@ module sec_tb_link #(
   // From reset to TRACK with the sets exchanged on time
   task automatic test_link_thp(string name, string cable, int rate);
     link_start(name, cable, rate, 10, 0, 1);
+    // At 200 MBd the CTRL.RATE write restarts each port out of its first
+    // INIT with one retrain_req, which is not the exchange under test
+    repeat (4) @(posedge clk);
+    for (int port = 0; port < PORTS; port++) retrain_cycles[port].delete();
     exchange_both(ARM_ON_TIME, ARM_ON_TIME);
     fork
       wait_track(MASTER, startup_beats());
