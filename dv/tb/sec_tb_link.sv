@@ -860,6 +860,9 @@ module sec_tb_link #(
 
   // After a restart in or at the end of EXCHANGE: nothing armed, no swap,
   // the live precoder cleared and the shadow precoder window writable
+  //
+  // Both ports are checked side by side, because INIT lasts 208 beats and a
+  // slave checked after the master would already read QUIET.
   task automatic cancelled_check(int port, bit train_fail);
     logic [31:0] status, irq_status, link, word;
     logic [1:0] response;
@@ -942,8 +945,10 @@ module sec_tb_link #(
     exchange_both(ARM_ON_TIME, ARM_LATE);
     exchange_end_check(0, `SEC_ST_INIT);
     retrain_check(exchange_ends[MASTER][0].cycle, 1);
-    cancelled_check(MASTER, 1'b1);
-    cancelled_check(SLAVE, 1'b1);
+    fork
+      cancelled_check(MASTER, 1'b1);
+      cancelled_check(SLAVE, 1'b1);
+    join
     exchange_both(ARM_ON_TIME, ARM_ON_TIME);
     fork
       wait_track(MASTER, startup_beats());
@@ -1013,8 +1018,10 @@ module sec_tb_link #(
     // A rate change is a sequencer restart and raises retrain_req, a START
     // is not and does not
     retrain_check(restart_cycle, rate_change ? 1 : 0);
-    cancelled_check(MASTER, 1'b0);
-    cancelled_check(SLAVE, 1'b0);
+    fork
+      cancelled_check(MASTER, 1'b0);
+      cancelled_check(SLAVE, 1'b0);
+    join
 
     exchange_both(ARM_ON_TIME, ARM_ON_TIME);
     fork
