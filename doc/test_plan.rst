@@ -254,8 +254,7 @@ Top-level tests
        ``make test``. The front end of the two-port testbench has the round
        trip of ``SEC_ALIGN_OFFSET`` symbols that ``DELAY_p.ALIGN`` fits at
        its reset value, at both rates
-     - in place; the long cable cases not yet run with this front end, and
-       the short cable at 200 MBd failing its lock watch (known issues)
+     - in place; the long cable cases failing (known issue)
    * - top_link_thp, top_link_thp_{short,mid,long}_{400,200}
      - THP build, two ports from reset values with only role and rate
        written, the testbench acting as the software of each port: on
@@ -265,34 +264,34 @@ Top-level tests
        EXCHANGE in the same cycle, one after its last beat and after
        ``EXCHANGE_LEN`` beats, enter TRACK with no ``retrain_req``, hold the
        partner's set in the live precoder with ``SWAP_DONE`` set, and make
-       no symbol errors in TRACK. The model does not replay EXCHANGE yet, so
-       these runs are checked against the specification and not against the
-       trace
-     - in place, not yet run to the end (known issue)
+       no symbol errors in TRACK. Both ports' traces are replayed through
+       the model
+     - in place; the long cable cases failing (known issue)
    * - top_link_thp_late_arm
      - THP build, the slave's swap armed only after EXCHANGE: ``ARM``
        answered SLAVEERROR, both ports restart at the same symbol with
        ``retrain_req`` and ``TRAIN_FAIL``, nothing stays armed, the live
        precoder is cleared, and the second start-up reaches TRACK clean.
-       Checked against the specification, not the trace
-     - in place, not yet run to the end (known issue)
+       Both ports' traces are replayed through the model
+     - failing: the slave's second start-up does not reach TRACK (known
+       issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change
        from 400 to 200 MBd with the line stopped while it is written. Both
        restart in the same cycle (with ``retrain_req`` for the rate change
        only), the armed swaps are cancelled with no ``SWAP_DONE``, and the
-       second start-up reaches TRACK clean. Checked against the
-       specification, not the trace
-     - in place, not yet run to the end (known issue)
+       second start-up reaches TRACK clean. Both ports' traces are
+       replayed through the model
+     - @@RATEPLAN@@
    * - top_track_step_unaided
      - ``FFE_HOLD`` at its reset value, a phase step at the start of
        EQUALIZE, lock and clean decisions in TRACK
-     - failing (known issue)
+     - in place
    * - top_track_fast_{2500,5000}_{400,200}
      - far ends faster than the loop can follow: no lock, and the divergence
-       path raised
-     - failing (known issue)
+       path raised through ``LOCK_LIMIT``
+     - in place
    * - top_track_ppm_lock, top_track_ppm_200
      - a fresh acquisition at 100 ppm in TRACK and its lock time
      - in place

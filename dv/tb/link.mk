@@ -10,8 +10,7 @@ TESTS += $(TOP_TESTS_LINK)
 TOP_TESTS_LINK += top_link_mid_400_full
 
 # THP build, with the testbench as the software that carries each port's
-# precoder set to the other. The model does not replay EXCHANGE, so these
-# tests check the ports against the specification and skip the trace check.
+# precoder set to the other
 TOP_TESTS_LINK_THP := top_link_thp top_link_thp_mid_200 top_link_thp_short_400 \
                       top_link_thp_short_200 top_link_thp_long_400 top_link_thp_long_200 \
                       top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed
@@ -67,3 +66,10 @@ $(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
 	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
 	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/thp/Vsec_tb_link +test=$* +trace_name=$* \
 	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	@for port in master slave; do \
+	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
+	done
+	@status=0; for port in master slave; do \
+	    echo "$(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace"; \
+	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
+	done; exit $$status

@@ -306,7 +306,25 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
   (`model_mmse`). The other five cases agree with their predictions.
-@@LINK@@
+- Two linked ports from reset values with only role and rate written reach
+  TRACK and match the model on the short and mid cables at both rates
+  (`top_link`, `top_link_mid_200`, `top_link_short_400`,
+  `top_link_short_200`), through a front end whose round trip is 8 symbols.
+  On the long cable the master's start-up fails its checks and restarts, so
+  it is not in TRACK within the start-up bound (`top_link_long_400`,
+  `top_link_long_200`), and at 200 MBd the slave also loses lock 4,283 beats
+  into TRACK. The THP build's linked ports fail the same way on the long
+  cable (`top_link_thp_long_400`, `top_link_thp_long_200`). The full-size
+  `top_link_mid_400_full`, which runs outside `make test`, has not been run
+  to the end.
+- Two linked THP ports in which one side arms late, or which retrain while a
+  precoder swap is armed, restart together at one symbol with every armed
+  flag cleared, as specified, but in the second start-up the slave's
+  `phase_code` runs away (-385 codes) and it stays in EQUALIZE
+  (`top_link_thp_late_arm`, `top_link_thp_retrain_armed`). @@RATE@@ The
+  linked THP tests check the ports against the specification (states, armed
+  flags, interrupts, the live precoder set, symbol errors and the timing of
+  the restart), and their traces are not yet replayed through the model.
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
