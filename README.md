@@ -185,7 +185,7 @@ specification.
 | Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, 0 symbol errors in the last 8,000 TRACK decisions, MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
-| Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK, the slave locked within 158 beats of TRACK, 22 symbol errors in 2,048 beats at the master on the mid cable at 400 MBd and none in the other cases, both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
+| Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK, the slave locked within 158 beats of TRACK, 22 wrong decisions of 8,192 (2,048 beats on four pairs) at the master on the mid cable at 400 MBd and none in the other cases, both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, mid cable at 400 MBd and short cable at 400 MBd | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`) @@THP200@@ |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build; `OVF_THP` stays 0 | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols | `make test` (`timing_acquire_400`) |
