@@ -861,8 +861,9 @@ module sec_tb_link #(
   // After a restart in or at the end of EXCHANGE: nothing armed, no swap,
   // the live precoder cleared and the shadow precoder window writable
   //
-  // Both ports are checked side by side, because INIT lasts 208 beats and a
-  // slave checked after the master would already read QUIET.
+  // The reads come after INIT's 208 beats, so the second start-up may show
+  // QUIET or CANCEL already. The restart itself is checked at the end of
+  // EXCHANGE.
   task automatic cancelled_check(int port, bit train_fail);
     logic [31:0] status, irq_status, link, word;
     logic [1:0] response;
@@ -872,7 +873,8 @@ module sec_tb_link #(
     mm_read(port, `SEC_REG_LINK, link);
     $display("%s after the restart: STATUS %h, IRQ_STATUS %h, LINK %h", port_name[port], status,
              irq_status, link);
-    if (status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W] !== `SEC_ST_INIT)
+    if (!(status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W] inside {`SEC_ST_INIT, `SEC_ST_QUIET,
+                                                             `SEC_ST_CANCEL}))
       fail($sformatf("%s: TRAIN_STATE %0d after the restart", port_name[port],
                      status[`SEC_STAT_STATE_LSB+:`SEC_STATE_W]));
     if (status[`SEC_STAT_PRECODER_ARMED] || status[`SEC_STAT_SWAP_PENDING] ||
