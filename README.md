@@ -186,8 +186,8 @@ specification.
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, 0 symbol errors in the last 8,000 TRACK decisions, MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK, the slave locked within 158 beats of TRACK, 22 wrong decisions of 8,192 (2,048 beats on four pairs) at the master on the mid cable at 400 MBd and none in the other cases, both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
-| Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, mid cable at 400 MBd and short cable at 400 MBd | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`) @@THP200@@ |
-| Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build; `OVF_THP` stays 0 | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
+| Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`) |
+| Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols | `make test` (`timing_acquire_400`) |
 | Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms) | `make test` (`timing_drift_400`, `timing_drift_200`) |
 | Far ends at 2,500 and 5,000 ppm, unit closed loop, both rates | no lock | `make test` (`timing_spin_2500_400`, `timing_spin_2500_200`, `timing_spin_5000_400`, `timing_spin_5000_200`) |
@@ -323,7 +323,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   precoder swap is armed, restart together at one symbol with every armed
   flag cleared, as specified, but in the second start-up the slave's
   `phase_code` runs away (-385 codes) and it stays in EQUALIZE
-  (`top_link_thp_late_arm`, `top_link_thp_retrain_armed`). @@RATE@@
+  (`top_link_thp_late_arm`, `top_link_thp_retrain_armed`). A CTRL.RATE change while both swaps are
+  armed restarts both ports together with the swaps cancelled, but the
+  second EXCHANGE ends in INIT instead of TRACK
+  (`top_link_thp_rate_armed`), which has not been traced yet.
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
