@@ -283,9 +283,8 @@ Top-level tests
        only), the armed swaps are cancelled with no ``SWAP_DONE``, and the
        second start-up reaches TRACK clean. Both ports' traces are
        replayed through the model
-     - failing: the retrain after a START does not reach TRACK in the
-       slave's second start-up, and after a rate change the second EXCHANGE
-       ends in INIT (known issues)
+     - the rate change in place; the retrain after a START failing, because
+       the slave's second start-up does not reach TRACK (known issue)
    * - top_track_step_unaided
      - ``FFE_HOLD`` at its reset value, a phase step at the start of
        EQUALIZE, lock and clean decisions in TRACK

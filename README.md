@@ -323,10 +323,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   precoder swap is armed, restart together at one symbol with every armed
   flag cleared, as specified, but in the second start-up the slave's
   `phase_code` runs away (-385 codes) and it stays in EQUALIZE
-  (`top_link_thp_late_arm`, `top_link_thp_retrain_armed`). A CTRL.RATE change while both swaps are
-  armed restarts both ports together with the swaps cancelled, but the
-  second EXCHANGE ends in INIT instead of TRACK
-  (`top_link_thp_rate_armed`), which has not been traced yet.
+  (`top_link_thp_late_arm`, `top_link_thp_retrain_armed`). A `CTRL.RATE` change while both swaps
+  are armed restarts both ports together and trains again
+  (`top_link_thp_rate_armed`).
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
