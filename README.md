@@ -139,8 +139,9 @@ targets with coverage, the formal proofs and the mutants. Each top
 testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own. A whole `.ci/run` on a clean clone with an empty HOME took 38
-minutes on the 8-core machine while a layout and two syntheses ran beside it.
+of its own. The last `.ci/run` on a clean clone with an empty HOME took 76
+minutes on the 8-core machine with other runs beside it, not counting the
+testbench builds, which it took over from an interrupted run.
 
 | Target | What it does |
 | --- | --- |
