@@ -265,6 +265,7 @@ net routed and no router DRC violation.
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,578.7 ps | +35.9 / +35.2 ps |
 | sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,949 | 2,881 | 51 % | +441.5 / +1,256.5 ps | +21.4 / +32.7 ps |
+| sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
 
 The sec_timing and sec_slicer_modulo layouts ran before this release's
 changes to those two modules (the lock rule, and PAM2 decisions without a fold
@@ -364,8 +365,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   every `rgr_lag` value at the 10-bit THP width, so it has not been laid out.
   sec_adapt (35,414 cells with two victim pairs) and sec_train (31,397 with
   three pair monitors) are now under the limit. Their layouts and those of
-  sec_csr, sec_fext_victim and sec_ffe_pair (10 taps, because 12 synthesize
-  to 41,295 cells) have not been run to the end. The layout of the DFE
+  sec_csr and sec_ffe_pair (10 taps, because 12 synthesize to 41,295 cells)
+  have not been run to the end. The layout of the DFE
   build's sec_txhist (39,925 cells) was killed in detailed routing when the
   machine ran out of memory with other jobs beside it (11 GB peak for the
   router, 9,700 violations left at 30 % of the first iteration). The sec_timing and sec_slicer_modulo rows predate this
