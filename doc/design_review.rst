@@ -323,7 +323,9 @@ yet, and the row stays open until that test passes.
        otherwise restarts with ``retrain_req``. INIT and IDLE cancel an armed
        swap, and ARM is refused outside EXCHANGE.
      - ``train_exchange_400``, ``train_exchange_200``, ``csr_thp_arm``,
-       ``csr_arm``; linked THP ports with one side late are not written
+       ``csr_arm``, ``top_link_thp_rate_armed``; ``top_link_thp_late_arm``
+       and ``top_link_thp_retrain_armed`` fail in the slave's second
+       start-up (known issues)
    * - 31
      - A slave whose far end moves faster than its loop can follow never
        locks, but its MSE stays near 1/3 level squared, because a sliced
