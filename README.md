@@ -226,8 +226,8 @@ specification.
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in 8,192, SNR 32.6 to 33.5 dB | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
-| sec_ffe at 8 taps and 3 precursors, worst setup slack, measured before the dithered step | +365.5 ps, 109,026 cells, 13,527 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
-| sec_slicer at full size (DFE build), worst setup slack, measured before the dithered DFE step | +136.4 ps, 206,342 cells | `make synth UNIT=sec_slicer` |
+| sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
+| sec_slicer at full size (DFE build), worst setup slack | +140.6 ps, 210,701 cells, 26,251 um2 | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
 | sec_adapt at full size, worst setup slack | +673.8 ps, 290,400 cells, 34,720 um2 | `make synth UNIT=sec_adapt` |
 | sec_train (DFE build), worst setup slack | +313.5 ps, 40,507 cells, 4,708 um2 | `make synth UNIT=sec_train` |
@@ -377,8 +377,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   stopped by the machine running out of memory after 82 minutes with other
   jobs beside it, so the whole-block rows and the `pnr-gate` result predate
   this release's changes.
-- The synthesis rows of sec_slicer in the DFE build and of the reduced sec_ffe
-  predate this release's changes and have not been rerun.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
