@@ -365,8 +365,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   every `rgr_lag` value at the 10-bit THP width, so it has not been laid out.
   sec_adapt (35,414 cells with two victim pairs) and sec_train (31,397 with
   three pair monitors) are now under the limit. Their layouts and those of
-  sec_csr and sec_ffe_pair (10 taps, because 12 synthesize to 41,295 cells)
-  have not been run to the end. The layout of the DFE
+  sec_csr and sec_ffe_pair (10 taps and 33,409 cells, because 12 taps
+  synthesize to 41,295 cells) have not been run to the end. The layout of the DFE
   build's sec_txhist (39,925 cells) was killed in detailed routing when the
   machine ran out of memory with other jobs beside it (11 GB peak for the
   router, 9,700 violations left at 30 % of the first iteration). The sec_timing and sec_slicer_modulo rows predate this
