@@ -55,6 +55,12 @@ module sec_adapt #(
     input wire                                                              dec_valid,
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
 
+    // The rebuilt FEXT operand, THP build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                                      operand_valid,
+    input wire [`SEC_PAIRS*`SEC_FEXT_OPERAND_W-1:0] operand,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input wire                             slc_valid,
     input wire [`SEC_PAIRS*`SEC_ERR_W-1:0] slc_error,
 
@@ -121,33 +127,37 @@ module sec_adapt #(
   localparam ECHO_GROUP = ECHO_TAPS / GROUPS;
   localparam NEXT_GROUP = NEXT_TAPS / GROUPS;
   localparam FEXT_ENTRIES = 2;
+  localparam FEXT_W = (THP != 0) ? `SEC_FEXT_OPERAND_W : `SEC_LEVEL_W;
+  localparam FEXT_POINT = (THP != 0) ? `SEC_STEP_P_FEXT_THP : `SEC_STEP_P_FB;
+  localparam FEXT_LEVEL_SHIFT = (THP != 0) ? `SEC_THP_FRAC : 0;
+  localparam [2:0] LEVEL_GROUPS = `SEC_FEXT_REBUILT_LAG - `SEC_FEXT_FIRST_LAG;
   localparam PAIR_Q_W = `SEC_FFE_TAPS * `SEC_FFEQ_W;
 
   genvar g;
 
   // Control
-  wire [                         2:0] cancel_index;
-  wire [                         2:0] cancel_group;
-  wire [                   PAIRS-1:0] echo_update;
-  wire [                   PAIRS-1:0] next_update;
-  wire [                         4:0] echo_shift;
-  wire [                         4:0] next_shift;
-  wire [                         2:0] fext_index;
-  wire [                         2:0] fext_group;
-  wire [                   PAIRS-1:0] fext_update;
-  wire [                   PAIRS-1:0] fext_negative;
-  wire [                         4:0] fext_shift;
-  wire [PAIRS*FEXT_ENTRIES*DEC_W-1:0] fext_regressor;
-  wire                                init_clear;
-  wire                                init_pulse;
-  wire [                   PAIRS-1:0] slc_negative;
-  wire [                   PAIRS-1:0] cancel_negative;
-  wire [                   PAIRS-1:0] echo_write;
-  wire [                   PATHS-1:0] next_write;
-  wire [                   PATHS-1:0] fext_write;
-  wire [                   PAIRS-1:0] ffe_enable;
-  wire [                   PAIRS-1:0] dfe_enable;
-  wire                                capture;
+  wire [                          2:0] cancel_index;
+  wire [                          2:0] cancel_group;
+  wire [                    PAIRS-1:0] echo_update;
+  wire [                    PAIRS-1:0] next_update;
+  wire [                          4:0] echo_shift;
+  wire [                          4:0] next_shift;
+  wire [                          2:0] fext_index;
+  wire [                          2:0] fext_group;
+  wire [                    PAIRS-1:0] fext_update;
+  wire [                    PAIRS-1:0] fext_negative;
+  wire [                          4:0] fext_shift;
+  wire [PAIRS*FEXT_ENTRIES*FEXT_W-1:0] fext_regressor;
+  wire                                 init_clear;
+  wire                                 init_pulse;
+  wire [                    PAIRS-1:0] slc_negative;
+  wire [                    PAIRS-1:0] cancel_negative;
+  wire [                    PAIRS-1:0] echo_write;
+  wire [                    PATHS-1:0] next_write;
+  wire [                    PATHS-1:0] fext_write;
+  wire [                    PAIRS-1:0] ffe_enable;
+  wire [                    PAIRS-1:0] dfe_enable;
+  wire                                 capture;
 
   generate
     for (g = 0; g < PAIRS; g = g + 1) begin : g_sign
@@ -156,7 +166,8 @@ module sec_adapt #(
   endgenerate
 
   sec_adapt_ctl #(
-      .DEC_W(DEC_W)
+      .DEC_W  (DEC_W),
+      .REBUILD(THP)
   ) u_ctl (
       .clk             (clk),
       .reset           (reset),
@@ -178,6 +189,8 @@ module sec_adapt #(
       .ing_clip        (ing_clip),
       .dec_valid       (dec_valid),
       .dec_level       (dec_level),
+      .operand_valid   (operand_valid),
+      .operand         (operand),
       .slc_valid       (slc_valid),
       .slc_negative    (slc_negative),
       .cancel_index    (cancel_index),
@@ -248,18 +261,19 @@ module sec_adapt #(
           .STEP_POINT(CANCEL_POINT),
           .DITHER    (`SEC_DITHER_ECHO + g)
       ) u_group (
-          .clk      (clk),
-          .reset    (reset),
-          .update   (echo_update[g]),
-          .negative (cancel_negative[g]),
-          .shift    (echo_shift),
-          .group    (cancel_group),
-          .clear    (init_clear),
-          .rd_data  (echo_grp_rd_data[g*ECHO_GROUP*LIVE_W+:ECHO_GROUP*LIVE_W]),
-          .regressor(rgr_echo[g*ECHO_GROUP*SYM_W+:ECHO_GROUP*SYM_W]),
-          .wr_en    (echo_write[g]),
-          .wr_data  (echo_grp_wr_data[g*ECHO_GROUP*LIVE_W+:ECHO_GROUP*LIVE_W]),
-          .saturated(echo_saturated[g])
+          .clk        (clk),
+          .reset      (reset),
+          .update     (echo_update[g]),
+          .negative   (cancel_negative[g]),
+          .shift      (echo_shift),
+          .group      (cancel_group),
+          .clear      (init_clear),
+          .rd_data    (echo_grp_rd_data[g*ECHO_GROUP*LIVE_W+:ECHO_GROUP*LIVE_W]),
+          .regressor  (rgr_echo[g*ECHO_GROUP*SYM_W+:ECHO_GROUP*SYM_W]),
+          .level_entry({ECHO_GROUP{1'b0}}),
+          .wr_en      (echo_write[g]),
+          .wr_data    (echo_grp_wr_data[g*ECHO_GROUP*LIVE_W+:ECHO_GROUP*LIVE_W]),
+          .saturated  (echo_saturated[g])
       );
     end
 
@@ -283,18 +297,19 @@ module sec_adapt #(
           .STEP_POINT(CANCEL_POINT),
           .DITHER    (`SEC_DITHER_NEXT + g)
       ) u_group (
-          .clk      (clk),
-          .reset    (reset),
-          .update   (next_update[g/(PAIRS-1)]),
-          .negative (cancel_negative[g/(PAIRS-1)]),
-          .shift    (next_shift),
-          .group    (cancel_group),
-          .clear    (init_clear),
-          .rd_data  (next_grp_rd_data[g*NEXT_GROUP*LIVE_W+:NEXT_GROUP*LIVE_W]),
-          .regressor(rgr_next[g*NEXT_GROUP*SYM_W+:NEXT_GROUP*SYM_W]),
-          .wr_en    (next_write[g]),
-          .wr_data  (next_grp_wr_data[g*NEXT_GROUP*LIVE_W+:NEXT_GROUP*LIVE_W]),
-          .saturated(next_saturated[g])
+          .clk        (clk),
+          .reset      (reset),
+          .update     (next_update[g/(PAIRS-1)]),
+          .negative   (cancel_negative[g/(PAIRS-1)]),
+          .shift      (next_shift),
+          .group      (cancel_group),
+          .clear      (init_clear),
+          .rd_data    (next_grp_rd_data[g*NEXT_GROUP*LIVE_W+:NEXT_GROUP*LIVE_W]),
+          .regressor  (rgr_next[g*NEXT_GROUP*SYM_W+:NEXT_GROUP*SYM_W]),
+          .level_entry({NEXT_GROUP{1'b0}}),
+          .wr_en      (next_write[g]),
+          .wr_data    (next_grp_wr_data[g*NEXT_GROUP*LIVE_W+:NEXT_GROUP*LIVE_W]),
+          .saturated  (next_saturated[g])
       );
     end
 
@@ -306,9 +321,11 @@ module sec_adapt #(
     end
   endgenerate
 
-  // FEXT paths, regressors from the aggressor's decisions (unfolded in the
-  // THP build)
+  // FEXT paths, regressors from the aggressor's decisions. In the THP build
+  // entry 0 of groups 0 and 1 (lags 2 and 3) is 32 u and every other entry
+  // the rebuilt operand.
   wire [PATHS-1:0] fext_saturated;
+  wire [FEXT_ENTRIES-1:0] fext_level_entry = {1'b0, (THP != 0) && (fext_group < LEVEL_GROUPS)};
 
   generate
     for (g = 0; g < VICTIMS * (PAIRS - 1); g = g + 1) begin : g_fext
@@ -317,24 +334,26 @@ module sec_adapt #(
       localparam AGGRESSOR = (SLOT < VICTIM) ? SLOT : SLOT + 1;
 
       sec_adapt_group #(
-          .ENTRIES   (FEXT_ENTRIES),
-          .TAPS      (FEXT_TAPS),
-          .SYM_W     (DEC_W),
-          .STEP_POINT(`SEC_STEP_P_FB),
-          .DITHER    (`SEC_DITHER_FEXT + g)
+          .ENTRIES    (FEXT_ENTRIES),
+          .TAPS       (FEXT_TAPS),
+          .SYM_W      (FEXT_W),
+          .STEP_POINT (FEXT_POINT),
+          .DITHER     (`SEC_DITHER_FEXT + g),
+          .LEVEL_SHIFT(FEXT_LEVEL_SHIFT)
       ) u_group (
-          .clk      (clk),
-          .reset    (reset),
-          .update   (fext_update[VICTIM]),
-          .negative (fext_negative[VICTIM]),
-          .shift    (fext_shift),
-          .group    (fext_group),
-          .clear    (init_clear),
-          .rd_data  (fext_grp_rd_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W]),
-          .regressor(fext_regressor[AGGRESSOR*FEXT_ENTRIES*DEC_W+:FEXT_ENTRIES*DEC_W]),
-          .wr_en    (fext_write[g]),
-          .wr_data  (fext_grp_wr_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W]),
-          .saturated(fext_saturated[g])
+          .clk        (clk),
+          .reset      (reset),
+          .update     (fext_update[VICTIM]),
+          .negative   (fext_negative[VICTIM]),
+          .shift      (fext_shift),
+          .group      (fext_group),
+          .clear      (init_clear),
+          .rd_data    (fext_grp_rd_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W]),
+          .regressor  (fext_regressor[AGGRESSOR*FEXT_ENTRIES*FEXT_W+:FEXT_ENTRIES*FEXT_W]),
+          .level_entry(fext_level_entry),
+          .wr_en      (fext_write[g]),
+          .wr_data    (fext_grp_wr_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W]),
+          .saturated  (fext_saturated[g])
       );
     end
 

@@ -5,9 +5,12 @@
 // row and gear pick a shift per class, and the freeze sources, the clip hold
 // count and diag_hold gate it. FEXT, FFE and DFE decide in the cycle the
 // slicer error arrives and the cancellers three cycles later. The INIT
-// schedule, the FFE hold and the capture index are kept here too.
+// schedule, the FFE hold and the capture index are kept here too. With
+// REBUILD set (THP build) the FEXT regressors of lags from 4 on are the
+// rebuilt operand o and lags 2 and 3 take 32 u on the same point.
 module sec_adapt_ctl #(
-    parameter DEC_W = `SEC_LEVEL_W
+    parameter DEC_W   = `SEC_LEVEL_W,
+    parameter REBUILD = 0
 ) (
     input wire clk,
     input wire reset,
@@ -35,6 +38,12 @@ module sec_adapt_ctl #(
     input wire                        dec_valid,
     input wire [`SEC_PAIRS*DEC_W-1:0] dec_level,
 
+    // Only the THP build rebuilds the operand
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                                      operand_valid,
+    input wire [`SEC_PAIRS*`SEC_FEXT_OPERAND_W-1:0] operand,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input wire                  slc_valid,
     input wire [`SEC_PAIRS-1:0] slc_negative,
 
@@ -49,13 +58,13 @@ module sec_adapt_ctl #(
     output wire [           5:0] rgr_lag,
 
     // FEXT pipeline
-    output wire [                   2:0] fext_index,
-    output wire [                   2:0] fext_group,
-    output wire [        `SEC_PAIRS-1:0] fext_update,
-    output wire [        `SEC_PAIRS-1:0] fext_negative,
-    output wire [                   4:0] fext_shift,
-    output wire [`SEC_PAIRS*2*DEC_W-1:0] fext_regressor,
-    output wire [                   2:0] fext_wr_index,
+    output wire [                                                            2:0] fext_index,
+    output wire [                                                            2:0] fext_group,
+    output wire [                                                 `SEC_PAIRS-1:0] fext_update,
+    output wire [                                                 `SEC_PAIRS-1:0] fext_negative,
+    output wire [                                                            4:0] fext_shift,
+    output wire [`SEC_PAIRS*2*((REBUILD != 0) ? `SEC_FEXT_OPERAND_W : DEC_W)-1:0] fext_regressor,
+    output wire [                                                            2:0] fext_wr_index,
 
     // INIT
     output wire init_clear,
@@ -105,7 +114,12 @@ module sec_adapt_ctl #(
 
   // FEXT lags of entry 0 and 1 of group g are g + 2 and g + 10
   localparam FIRST_LAG = `SEC_FEXT_FIRST_LAG;
-  localparam DEC_DEPTH = FIRST_LAG + 2 * GROUPS;
+  localparam LAST_LAG = FIRST_LAG + 2 * GROUPS - 1;
+  localparam REBUILT_LAG = `SEC_FEXT_REBUILT_LAG;
+  localparam OPERAND_W = `SEC_FEXT_OPERAND_W;
+  localparam RGR_W = (REBUILD != 0) ? OPERAND_W : DEC_W;
+  localparam DEC_DEPTH = (REBUILD != 0) ? REBUILT_LAG : LAST_LAG + 1;
+  localparam OPERAND_DEPTH = LAST_LAG;
 
   // INIT writes are registered, so the schedule runs one cycle ahead
   localparam INIT_W = 4;
@@ -185,9 +199,9 @@ module sec_adapt_ctl #(
   // FEXT stages
   reg [DEC_DEPTH*PAIRS*DEC_W-1:0] decision_reg;
   reg [DEC_DEPTH*PAIRS*DEC_W-1:0] decision_next;
-  reg [PAIRS*2*DEC_W-1:0] fext_pick;
-  reg [PAIRS*2*DEC_W-1:0] fext_regressor_decided_reg;
-  reg [PAIRS*2*DEC_W-1:0] fext_regressor_reg;
+  reg [PAIRS*2*RGR_W-1:0] fext_pick;
+  reg [PAIRS*2*RGR_W-1:0] fext_regressor_decided_reg;
+  reg [PAIRS*2*RGR_W-1:0] fext_regressor_reg;
   reg [2:0] fext_index_reg;
   reg [2:0] fext_group_reg;
   reg [2:0] fext_wr_index_reg;
@@ -217,18 +231,61 @@ module sec_adapt_ctl #(
 
   // Decision history for the FEXT regressors
   // Decision n arrives one cycle before its error, so in the error cycle the
-  // decision of lag l sits at depth l at both rates.
+  // decision of lag l sits at depth l at both rates. The rebuilt operand of
+  // decision n comes with the error, so its lag l sits at depth l - 1.
   always @* begin
     decision_next = decision_reg;
     if (dec_valid) decision_next = {decision_reg[(DEC_DEPTH-1)*PAIRS*DEC_W-1:0], dec_level};
 
-    for (p = 0; p < PAIRS; p = p + 1) begin
-      fext_pick[(2*p)*DEC_W+:DEC_W] =
-          decision_reg[((FIRST_LAG+{29'd0, decision_group_reg})*PAIRS+p)*DEC_W+:DEC_W];
-      fext_pick[(2*p+1)*DEC_W+:DEC_W] =
-          decision_reg[((FIRST_LAG+GROUPS+{29'd0, decision_group_reg})*PAIRS+p)*DEC_W+:DEC_W];
-    end
   end
+
+  generate
+    if (REBUILD != 0) begin : g_rebuilt
+      reg [OPERAND_DEPTH*PAIRS*OPERAND_W-1:0] operand_reg;
+      reg [OPERAND_DEPTH*PAIRS*OPERAND_W-1:0] operand_next;
+      integer pair;
+      integer lag;
+
+      always @(posedge clk) begin
+        if (reset) operand_reg <= {(OPERAND_DEPTH * PAIRS * OPERAND_W) {1'b0}};
+        else operand_reg <= operand_next;
+      end
+
+      always @* begin
+        operand_next = operand_reg;
+        if (operand_valid) begin
+          operand_next = {operand_reg[(OPERAND_DEPTH-1)*PAIRS*OPERAND_W-1:0], operand};
+        end
+
+        // Groups 0 and 1 hold lags 2 and 3 in entry 0
+        for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+          lag = FIRST_LAG + {29'd0, decision_group_reg};
+          if (lag < REBUILT_LAG) begin
+            fext_pick[(2*pair)*RGR_W+:RGR_W] = {
+              decision_reg[((FIRST_LAG+{31'd0, decision_group_reg[0]})*PAIRS+pair)*DEC_W+:DEC_W],
+              {(RGR_W - DEC_W) {1'b0}}
+            };
+          end else begin
+            fext_pick[(2*pair)*RGR_W+:RGR_W] =
+                operand_reg[((lag-1)*PAIRS+pair)*OPERAND_W+:OPERAND_W];
+          end
+          lag = lag + GROUPS;
+          fext_pick[(2*pair+1)*RGR_W+:RGR_W] = operand_reg[((lag-1)*PAIRS+pair)*OPERAND_W+:OPERAND_W];
+        end
+      end
+    end else begin : g_level
+      integer pair;
+
+      always @* begin
+        for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+          fext_pick[(2*pair)*RGR_W+:RGR_W] =
+              decision_reg[((FIRST_LAG+{29'd0, decision_group_reg})*PAIRS+pair)*DEC_W+:DEC_W];
+          fext_pick[(2*pair+1)*RGR_W+:RGR_W] =
+              decision_reg[((FIRST_LAG+GROUPS+{29'd0, decision_group_reg})*PAIRS+pair)*DEC_W+:DEC_W];
+        end
+      end
+    end
+  endgenerate
 
   // INIT schedule
   // A new init_start drops what is left of the previous schedule.

@@ -5,13 +5,16 @@
 // regressor x, saturated to the live width, and the result is registered as
 // the group write of the next cycle. A clear writes zero to the whole group
 // instead, for INIT. Past STEP_POINT the dither enters the add as a carry-in
-// from sec_dither_carry.
+// from sec_dither_carry. With LEVEL_SHIFT set, an entry flagged in level_entry
+// carries a level scaled up by 2^LEVEL_SHIFT whose own point lies that much
+// higher, so its carry is taken against the dither word shifted up as well.
 module sec_adapt_group #(
-    parameter ENTRIES    = `SEC_ECHO_TAPS / `SEC_UPDATE_GROUPS,
-    parameter TAPS       = `SEC_ECHO_TAPS,
-    parameter SYM_W      = `SEC_LEVEL_W,
-    parameter STEP_POINT = `SEC_STEP_P_CANCEL,
-    parameter DITHER     = 0
+    parameter ENTRIES     = `SEC_ECHO_TAPS / `SEC_UPDATE_GROUPS,
+    parameter TAPS        = `SEC_ECHO_TAPS,
+    parameter SYM_W       = `SEC_LEVEL_W,
+    parameter STEP_POINT  = `SEC_STEP_P_CANCEL,
+    parameter DITHER      = 0,
+    parameter LEVEL_SHIFT = 0
 ) (
     input wire clk,
     input wire reset,
@@ -24,6 +27,10 @@ module sec_adapt_group #(
 
     input wire [ENTRIES*`SEC_LIVE_W-1:0] rd_data,
     input wire [      ENTRIES*SYM_W-1:0] regressor,
+    // Only a group with LEVEL_SHIFT set has level entries
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [            ENTRIES-1:0] level_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire                           wr_en,
     output wire [ENTRIES*`SEC_LIVE_W-1:0] wr_data,
@@ -42,6 +49,7 @@ module sec_adapt_group #(
   wire [FINE_W-1:0] dither;
   wire dithered;
   wire [ENTRIES-1:0] carries;
+  wire [ENTRIES-1:0] plain_carries;
 
   sec_dither_carry #(
       .ENTRIES(ENTRIES),
@@ -53,8 +61,35 @@ module sec_adapt_group #(
       .dither   (dither),
       .regressor(regressor),
       .dithered (dithered),
-      .carry    (carries)
+      .carry    (plain_carries)
   );
+
+  generate
+    if (LEVEL_SHIFT > 0) begin : g_level
+      wire [ENTRIES-1:0] level_carries;
+      // Both instances decide the same dithered
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire level_dithered;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      sec_dither_carry #(
+          .ENTRIES(ENTRIES),
+          .SYM_W  (SYM_W),
+          .POINT  (STEP_POINT),
+          .FINE_W (FINE_W)
+      ) u_level_carry (
+          .shift    (shift),
+          .dither   ({dither[FINE_W-LEVEL_SHIFT-1:0], {LEVEL_SHIFT{1'b0}}}),
+          .regressor(regressor),
+          .dithered (level_dithered),
+          .carry    (level_carries)
+      );
+
+      assign carries = (level_carries & level_entry) | (plain_carries & ~level_entry);
+    end else begin : g_plain
+      assign carries = plain_carries;
+    end
+  endgenerate
 
   sec_dither #(
       .INDEX(DITHER),

@@ -6,44 +6,47 @@
 // in a transposed chain whose output is fext_tail. At 200 MBd the decisions
 // are delayed five cycles first, so the chain keeps the 400 MBd cycle timing
 // and its output lands on the ffe_valid cycle of the same symbol. The THP
-// build takes unfolded decisions, so its chain products and tail are wider.
+// build takes the rebuilt operand o one cycle after the decision instead: only
+// lags 2 and 3 stay tables, lag 4 leaves as product registers in fext_lag4,
+// and the tail and those products land one cycle after ffe_valid.
 module sec_fext #(
     parameter THP       = 0,
     parameter TAPS      = `SEC_FEXT_TAPS,
     parameter PRE       = `SEC_FFE_PRE,
     parameter SWAP_SPAN = `SEC_ECHO_TAPS + `SEC_SWAP_LEAD
 ) (
-    input  wire                                                                 clk,
-    input  wire                                                                 reset,
-    input  wire                                                                 cfg_rate,
-    input  wire                                                                 dec_valid,
-    input  wire [   `SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
+    input  wire                                                                    clk,
+    input  wire                                                                    reset,
+    input  wire                                                                    cfg_rate,
+    input  wire                                                                    dec_valid,
+    input  wire [`SEC_PAIRS*((THP != 0) ? `SEC_FEXT_OPERAND_W : `SEC_LEVEL_W)-1:0] dec_level,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the bound checker reads ffe_valid, to hold the tail against it.
-    input  wire                                                                 ffe_valid,
+    input  wire                                                                    ffe_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                                                 swap_mark,
-    input  wire [                                                          1:0] swap_class,
-    input  wire                                                                 coef_wr_valid,
-    input  wire [                                           `SEC_WIN_OFS_W-1:0] coef_wr_addr,
-    input  wire [                                              `SEC_COEF_W-1:0] coef_wr_data,
-    input  wire [                                                          2:0] coef_wr_mask,
-    input  wire                                                                 coef_rd_valid,
-    input  wire                                                                 coef_rd_bank,
-    input  wire [                                           `SEC_WIN_OFS_W-1:0] coef_rd_addr,
-    input  wire [                                                          2:0] grp_index,
-    input  wire [                                               `SEC_PATHS-1:0] grp_wr_en,
-    input  wire [                                                          2:0] grp_wr_index,
-    input  wire [                                 `SEC_PATHS*2*`SEC_LIVE_W-1:0] grp_wr_data,
-    output wire [                                              `SEC_COEF_W-1:0] coef_rd_data,
-    output wire [                                 `SEC_PATHS*2*`SEC_LIVE_W-1:0] grp_rd_data,
-    output wire [`SEC_PAIRS*((THP != 0) ? `SEC_THP_SLICE_W : `SEC_SLICE_W)-1:0] fext_tail,
-    output wire [         `SEC_PATHS*`SEC_FEXT_TABLE_LAGS*8*`SEC_FB_PROD_W-1:0] fext_table,
-    output wire                                                                 ovf_fext
+    input  wire                                                                    swap_mark,
+    input  wire [                                                             1:0] swap_class,
+    input  wire                                                                    coef_wr_valid,
+    input  wire [                                              `SEC_WIN_OFS_W-1:0] coef_wr_addr,
+    input  wire [                                                 `SEC_COEF_W-1:0] coef_wr_data,
+    input  wire [                                                             2:0] coef_wr_mask,
+    input  wire                                                                    coef_rd_valid,
+    input  wire                                                                    coef_rd_bank,
+    input  wire [                                              `SEC_WIN_OFS_W-1:0] coef_rd_addr,
+    input  wire [                                                             2:0] grp_index,
+    input  wire [                                                  `SEC_PATHS-1:0] grp_wr_en,
+    input  wire [                                                             2:0] grp_wr_index,
+    input  wire [                                    `SEC_PATHS*2*`SEC_LIVE_W-1:0] grp_wr_data,
+    output wire [                                                 `SEC_COEF_W-1:0] coef_rd_data,
+    output wire [                                    `SEC_PATHS*2*`SEC_LIVE_W-1:0] grp_rd_data,
+    output wire [   `SEC_PAIRS*((THP != 0) ? `SEC_THP_SLICE_W : `SEC_SLICE_W)-1:0] fext_tail,
+    output wire [            `SEC_PATHS*`SEC_FEXT_TABLE_LAGS*8*`SEC_FB_PROD_W-1:0] fext_table,
+    output wire [                             `SEC_PATHS*`SEC_THP_FEXT_PROD_W-1:0] fext_lag4,
+    output wire                                                                    ovf_fext
 );
 
   localparam PAIRS = `SEC_PAIRS;
-  localparam LEVEL_W = (THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W;
+  localparam LEVEL_W = (THP != 0) ? `SEC_FEXT_OPERAND_W : `SEC_LEVEL_W;
   localparam CHAIN_W = (THP != 0) ? `SEC_THP_FEXT_PROD_W : `SEC_FB_PROD_W;
   localparam COEF_W = `SEC_COEF_W;
   localparam LIVE_W = `SEC_LIVE_W;
@@ -64,7 +67,8 @@ module sec_fext #(
   // Decisions at 200 MBd wait this long to meet the 400 MBd chain timing
   localparam RATE_DELAY = 5;
 
-  localparam MARK_DELAY = 5;
+  // The operand of the THP build comes one cycle after the decision
+  localparam MARK_DELAY = (THP != 0) ? 6 : 5;
   localparam COUNT_W = $clog2(SWAP_SPAN + 12);
   localparam integer WAVE_START_BEAT = SWAP_SPAN + PRE + 2 - TAPS;
   localparam [COUNT_W-1:0] WAVE_START = WAVE_START_BEAT[COUNT_W-1:0];
@@ -81,6 +85,8 @@ module sec_fext #(
   reg                         prod_valid_next;
   wire                        aligned_valid;
   wire    [PAIRS*LEVEL_W-1:0] aligned_level;
+  wire                        lag4_valid;
+  wire    [PAIRS*LEVEL_W-1:0] lag4_level;
 
   // Swap wavefront
   reg     [   MARK_DELAY-1:0] mark_reg;
@@ -161,6 +167,10 @@ module sec_fext #(
   assign aligned_valid = cfg_rate ? delay_valid_reg[RATE_DELAY-1] : dec_valid;
   assign aligned_level = cfg_rate ? delay_level_reg[RATE_DELAY-1] : dec_level;
 
+  // Lag 4 products wait one cycle less than the chain at 200 MBd
+  assign lag4_valid = cfg_rate ? delay_valid_reg[RATE_DELAY-2] : dec_valid;
+  assign lag4_level = cfg_rate ? delay_level_reg[RATE_DELAY-2] : dec_level;
+
   // Swap wavefront
   //
   // Aligned decision m is present in cycle T0(m + PRE + 5) + 6 at both rates
@@ -172,6 +182,11 @@ module sec_fext #(
   // Lags 3 and 4 exchange with the token at k = 2, in T0(M + PRE) + 6, and
   // lag 2 one cycle later, so their tables are new from T0(M + PRE) + 8 and
   // from T0(M + PRE) + 9.
+  //
+  // In the THP build every cycle above is one later. The lag 4 products then
+  // exchange with the token at k = 2, after decision M - 1 formed its product
+  // in T0(M + PRE) + 7, and lag 2 with them. Lag 3 is read one cycle ahead of
+  // lag 4, so it exchanges with chain tap 3, one beat earlier.
   assign dec_mark = mark_reg[MARK_DELAY-1];
 
   always @* begin
@@ -195,7 +210,7 @@ module sec_fext #(
       };
     end
 
-    lag2_exchange_next = exchange[TOKEN_LAST];
+    lag2_exchange_next = (THP == 0) && exchange[TOKEN_LAST];
   end
 
   always @(posedge clk) begin
@@ -215,8 +230,8 @@ module sec_fext #(
   end
 
   assign exchange[TAPS-1:TOKEN_LAST] = aligned_valid ? token_reg : {(TAPS - TOKEN_LAST) {1'b0}};
-  assign exchange[1] = exchange[TOKEN_LAST];
-  assign exchange[0] = lag2_exchange_reg;
+  assign exchange[1] = (THP != 0) ? exchange[TOKEN_LAST+1] : exchange[TOKEN_LAST];
+  assign exchange[0] = (THP != 0) ? exchange[TOKEN_LAST] : lag2_exchange_reg;
 
   // Coefficient bus decode
   always @* begin
@@ -258,15 +273,22 @@ module sec_fext #(
   end
 
   // Victims
+  // The DFE build has no lag 4 products, its victims drive zeros here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PATHS*CHAIN_W-1:0] lag4_products;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar gv;
   genvar gs;
   generate
     for (gv = 0; gv < PAIRS; gv = gv + 1) begin : g_victim
       wire [3*LEVEL_W-1:0] agg_level;
+      wire [3*LEVEL_W-1:0] agg_lag4;
 
       // Slot s is the s-th other pair in increasing order
       for (gs = 0; gs < 3; gs = gs + 1) begin : g_slot
         assign agg_level[LEVEL_W*gs+:LEVEL_W] = aligned_level[LEVEL_W*((gs<gv)?gs : gs+1)+:LEVEL_W];
+        assign agg_lag4[LEVEL_W*gs+:LEVEL_W] = lag4_level[LEVEL_W*((gs<gv)?gs : gs+1)+:LEVEL_W];
       end
 
       sec_fext_victim #(
@@ -274,12 +296,15 @@ module sec_fext #(
           .TAP_W  (TAP_W),
           .LEVEL_W(LEVEL_W),
           .CHAIN_W(CHAIN_W),
-          .SUM_W  (SUM_W)
+          .SUM_W  (SUM_W),
+          .REBUILT(THP)
       ) u_victim (
           .clk         (clk),
           .dec_valid   (aligned_valid),
           .agg_level   (agg_level),
           .prod_valid  (prod_valid_reg),
+          .lag4_valid  (lag4_valid),
+          .lag4_level  (agg_lag4),
           .exchange    (exchange),
           .grp_index   (grp_index),
           .grp_wr_en   (grp_wr_en[3*gv+:3]),
@@ -296,12 +321,21 @@ module sec_fext #(
           .rd_data     (victim_rd_data[COEF_W*gv+:COEF_W]),
           .grp_rd_data (grp_rd_data[3*2*LIVE_W*gv+:3*2*LIVE_W]),
           .tail        (fext_tail[SUM_W*gv+:SUM_W]),
+          .lag4        (lag4_products[3*CHAIN_W*gv+:3*CHAIN_W]),
           .table_data  (fext_table[3*TABLE_W*gv+:3*TABLE_W])
       );
     end
   endgenerate
 
   assign coef_rd_data = rd_data_reg;
+
+  generate
+    if (THP != 0) begin : g_lag4
+      assign fext_lag4 = lag4_products;
+    end else begin : g_no_lag4
+      assign fext_lag4 = {(PATHS * `SEC_THP_FEXT_PROD_W) {1'b0}};
+    end
+  endgenerate
 
   // The tail is sized so full-scale coefficients on full-scale decisions
   // cannot overflow. FEXT update saturation is flagged where the update adds.

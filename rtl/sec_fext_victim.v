@@ -2,20 +2,29 @@
 `include "sec_defs.vh"
 
 // The three FEXT paths into one victim: both banks of their coefficients,
-// the level tables of lags 2 to 4, and one transposed chain over lags 5 and
+// the level tables of the short lags, and one transposed chain over lags 5 and
 // up that sums all three aggressors. Tables are rebuilt every cycle from the
-// live bank, so a table is new two cycles after its coefficient changes.
+// live bank, so a table is new two cycles after its coefficient changes. With
+// REBUILT set (THP build) the aggressor values are the rebuilt operand o, each
+// product is rounded back to the slicer's fraction bits, and lag 4 leaves as
+// three product registers instead of a table.
 module sec_fext_victim #(
     parameter TAPS    = `SEC_FEXT_TAPS,
     parameter TAP_W   = 4,
     parameter LEVEL_W = `SEC_LEVEL_W,
     parameter CHAIN_W = `SEC_FB_PROD_W,
-    parameter SUM_W   = `SEC_SLICE_W
+    parameter SUM_W   = `SEC_SLICE_W,
+    parameter REBUILT = 0
 ) (
     input  wire                                               clk,
     input  wire                                               dec_valid,
     input  wire [                              3*LEVEL_W-1:0] agg_level,
     input  wire                                               prod_valid,
+    // Only the rebuilt build forms lag 4 products
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                                               lag4_valid,
+    input  wire [                              3*LEVEL_W-1:0] lag4_level,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                                   TAPS-1:0] exchange,
     input  wire [                                        2:0] grp_index,
     input  wire [                                        2:0] grp_wr_en,
@@ -35,6 +44,7 @@ module sec_fext_victim #(
     output wire [                            `SEC_COEF_W-1:0] rd_data,
     output wire [                        3*2*`SEC_LIVE_W-1:0] grp_rd_data,
     output wire [                                  SUM_W-1:0] tail,
+    output wire [                              3*CHAIN_W-1:0] lag4,
     output wire [3*`SEC_FEXT_TABLE_LAGS*8*`SEC_FB_PROD_W-1:0] table_data
 );
 
@@ -48,6 +58,23 @@ module sec_fext_victim #(
   localparam SLOTS = 3;
   localparam READ_SLOTS = 1 << TAP_W;
   localparam ENTRIES = 2;
+  localparam LAG4_TAP = `SEC_FEXT_REBUILT_LAG - `SEC_FEXT_FIRST_LAG;
+  localparam TABLE_END = (REBUILT != 0) ? LAG4_TAP : FIRST_CHAIN;
+  localparam ROUND_SHIFT = `SEC_THP_FRAC;
+  localparam FULL_W = COEF_W + LEVEL_W;
+  localparam signed [FULL_W-1:0] HALF = 1 <<< (ROUND_SHIFT - 1);
+
+  // Coefficient times aggressor value, rounded in the rebuilt build
+  function automatic [CHAIN_W-1:0] product;
+    input [COEF_W-1:0] coef;
+    input [LEVEL_W-1:0] value;
+    reg signed [FULL_W-1:0] full;
+    begin
+      full = $signed(coef) * $signed(value);
+      if (REBUILT != 0) full = (full + HALF) >>> ROUND_SHIFT;
+      product = full[CHAIN_W-1:0];
+    end
+  endfunction
 
   wire    [         SLOTS*READ_SLOTS*LIVE_W-1:0] live_flat;
   wire    [             4*READ_SLOTS*COEF_W-1:0] read_live;
@@ -113,7 +140,7 @@ module sec_fext_victim #(
           always @* begin
             prod_next = prod_reg;
             if (dec_valid) begin
-              prod_next = $signed(live_reg[LIVE_W-1:GUARD_W]) * $signed(level);
+              prod_next = product(live_reg[LIVE_W-1:GUARD_W], level);
             end
           end
 
@@ -122,6 +149,26 @@ module sec_fext_victim #(
           end
 
           assign prod_flat[CHAIN_W*(gs*(TAPS-FIRST_CHAIN)+gk-FIRST_CHAIN)+:CHAIN_W] = prod_reg;
+        end else if (gk >= TABLE_END) begin : g_lag4_product
+          // Lag 4 of the rebuilt build, added in the slicer's second stage
+          reg [CHAIN_W-1:0] lag4_reg;
+          reg [CHAIN_W-1:0] lag4_next;
+
+          always @* begin
+            lag4_next = lag4_reg;
+            if (lag4_valid)
+              lag4_next = product(live_reg[LIVE_W-1:GUARD_W], lag4_level[LEVEL_W*gs+:LEVEL_W]);
+          end
+
+          always @(posedge clk) begin
+            lag4_reg <= lag4_next;
+          end
+
+          assign lag4[CHAIN_W*gs+:CHAIN_W] = lag4_reg;
+
+          for (gm = 0; gm < 8; gm = gm + 1) begin : g_multiple
+            assign table_data[PROD_W*((gs*TABLE_LAGS+gk)*8+gm)+:PROD_W] = {PROD_W{1'b0}};
+          end
         end else begin : g_table
           // Odd multiples 1 to 15 by shift and add
           wire [PROD_W-1:0] x = {
@@ -152,6 +199,10 @@ module sec_fext_victim #(
             assign table_data[PROD_W*((gs*TABLE_LAGS+gk)*8+gm)+:PROD_W] = table_reg[gm];
           end
         end
+      end
+
+      if (REBUILT == 0) begin : g_no_lag4
+        assign lag4[CHAIN_W*gs+:CHAIN_W] = {CHAIN_W{1'b0}};
       end
 
       if (TAPS < READ_SLOTS) begin : g_pad

@@ -29,6 +29,10 @@ module sec_slicer #(
     input wire [                                `SEC_PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out,
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_THP_SLICE_W : `SEC_SLICE_W)-1:0] fext_tail,
     input wire [         `SEC_PATHS*`SEC_FEXT_TABLE_LAGS*8*`SEC_FB_PROD_W-1:0] fext_table,
+    // The DFE build takes lag 4 from the tables
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                          `SEC_PATHS*`SEC_THP_FEXT_PROD_W-1:0] fext_lag4,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire       swap_mark,
     input wire [1:0] swap_class,
@@ -52,6 +56,7 @@ module sec_slicer #(
     output wire                                                              m_decision_valid,
     output wire [                                 `SEC_PAIRS*`SEC_DEC_W-1:0] m_decision_data,
     output wire [                                 `SEC_PAIRS*`SEC_ERR_W-1:0] slc_error,
+    output wire [                  `SEC_PAIRS*`SEC_THP_TAPS*`SEC_COEF_W-1:0] train_set,
     output reg                                                               ovf_slicer,
     output reg                                                               ovf_train
 );
@@ -321,7 +326,10 @@ module sec_slicer #(
     for (g = 0; g < PAIRS; g = g + 1) begin : g_pair
       wire [3*LEVEL_W-1:0] other_lag2;
       wire [3*LEVEL_W-1:0] other_lag3;
+      // The THP build takes lag 4 as products on the rebuilt operand
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [3*LEVEL_W-1:0] other_lag4;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign history[g] = {
         history_reg[g*(HIST_DEPTH-1)*LEVEL_W+:(HIST_DEPTH-1)*LEVEL_W],
@@ -379,6 +387,7 @@ module sec_slicer #(
         );
 
         assign train_saturated[g] = 1'b0;
+        assign train_set[g*`SEC_THP_TAPS*COEF_W+:`SEC_THP_TAPS*COEF_W] = {(`SEC_THP_TAPS * COEF_W) {1'b0}};
 
         sec_slicer_lane u_lane (
             .clk(clk),
@@ -424,6 +433,7 @@ module sec_slicer #(
             .rd_data_reg      (bank_rd_data[g*COEF_W+:COEF_W]),
             .nine_reg         (fb_nine),
             .tail             (fb_tail),
+            .live_set         (train_set[g*`SEC_THP_TAPS*COEF_W+:`SEC_THP_TAPS*COEF_W]),
             .saturated        (train_saturated[g])
         );
 
@@ -433,10 +443,10 @@ module sec_slicer #(
             .cfg_pam2         (cfg_pam2),
             .y                (ffe_out[g*`SEC_FFE_OUT_W+:`SEC_FFE_OUT_W]),
             .fext_tail        (fext_tail[g*TAIL_W+:TAIL_W]),
+            .fext_lag4        (fext_lag4[g*3*`SEC_THP_FEXT_PROD_W+:3*`SEC_THP_FEXT_PROD_W]),
             .fext_table       (fext_table[g*PAIR_FEXT_W+:PAIR_FEXT_W]),
             .other_lag2       (other_lag2),
             .other_lag3       (other_lag3),
-            .other_lag4       (other_lag4),
             .fb_nine          (fb_nine),
             .fb_tail          (fb_tail),
             .own_lag2_negative(cfg_rate ? history[g][2*LEVEL_W-1] : history[g][LEVEL_W-1]),

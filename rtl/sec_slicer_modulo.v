@@ -1,8 +1,9 @@
 // Modulo slicer pipeline of one pair (THP build)
 //
-// S1 subtracts the FEXT tail and the lag 3 and 4 terms from y, S2 the lag 2
-// terms. Each short-lag term X*u is split as X*a from the level table and
-// X*32*k from its first entry, shifted. S3 folds z into -16 to 16 with a
+// S1 subtracts the lag 3 FEXT terms from y, S2 the lag 2 terms, the FEXT tail
+// and the lag 4 products on the rebuilt operand, which arrive one cycle after
+// y. Each short-lag term X*u is split as X*a from the level table and X*32*k
+// from its first entry, shifted. S3 folds z into -16 to 16 with a
 // saturating modulo count k and slices the folded value, and the output stage
 // rounds it to the soft value and forms the error against the folded level.
 // PAM2 decisions take a second path that also subtracts the training
@@ -15,14 +16,17 @@ module sec_slicer_modulo (
     input wire reset,
     input wire cfg_pam2,
 
-    input wire [  `SEC_FFE_OUT_W-1:0] y,
-    input wire [`SEC_THP_SLICE_W-1:0] fext_tail,
+    input wire [        `SEC_FFE_OUT_W-1:0] y,
+    input wire [      `SEC_THP_SLICE_W-1:0] fext_tail,
+    input wire [3*`SEC_THP_FEXT_PROD_W-1:0] fext_lag4,
 
+    // The lag 4 entries of the tables are not used, lag 4 comes as products
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [3*`SEC_FEXT_TABLE_LAGS*8*`SEC_FB_PROD_W-1:0] fext_table,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire [3*`SEC_UNFOLD_W-1:0] other_lag2,
     input wire [3*`SEC_UNFOLD_W-1:0] other_lag3,
-    input wire [3*`SEC_UNFOLD_W-1:0] other_lag4,
 
     input wire [`SEC_DFE_TABLE_TAPS*`SEC_TFB_NINE_W-1:0] fb_nine,
     input wire [                       `SEC_SLICE_W-1:0] fb_tail,
@@ -41,6 +45,8 @@ module sec_slicer_modulo (
 
   localparam Z_W = `SEC_THP_Z_W;
   localparam TAIL_W = `SEC_THP_SLICE_W;
+  localparam LAG4_W = `SEC_THP_FEXT_PROD_W;
+  localparam TABLE_LAGS = `SEC_FEXT_REBUILT_LAG - `SEC_FEXT_FIRST_LAG;
   localparam PROD_W = `SEC_FB_PROD_W;
   localparam TABLE_W = 8 * PROD_W;
   localparam LEVEL_W = `SEC_LEVEL_W;
@@ -113,31 +119,33 @@ module sec_slicer_modulo (
   reg  [  SOFT_W-1:0] soft_next;
   reg  [   ERR_W-1:0] error_next;
 
-  // Table terms, slot s of lags 2, 3 and 4 at 3s, 3s+1 and 3s+2
-  wire [     Z_W-1:0] term_operand [0:8];
-  wire [         8:0] term_carry;
-  wire [     Z_W-1:0] count_operand[0:8];
-  wire [         8:0] count_carry;
+  // Table terms, slot s of lags 2 and 3 at 2s and 2s+1
+  wire [     Z_W-1:0] term_operand [0:5];
+  wire [         5:0] term_carry;
+  wire [     Z_W-1:0] count_operand[0:5];
+  wire [         5:0] count_carry;
 
   genvar s;
   genvar l;
   generate
     for (s = 0; s < 3; s = s + 1) begin : g_slot
-      for (l = 0; l < LAGS; l = l + 1) begin : g_lag
+      for (l = 0; l < TABLE_LAGS; l = l + 1) begin : g_lag
         wire [TABLE_W-1:0] values = fext_table[(s*LAGS+l)*TABLE_W+:TABLE_W];
         wire [UNFOLD_W-1:0] unfolded = (l == 0) ? other_lag2[s*UNFOLD_W+:UNFOLD_W] :
-            (l == 1) ? other_lag3[s*UNFOLD_W+:UNFOLD_W] : other_lag4[s*UNFOLD_W+:UNFOLD_W];
+            other_lag3[s*UNFOLD_W+:UNFOLD_W];
 
         sec_slicer_term #(
             .OUT_W(Z_W)
         ) u_term (
             .table_values(values),
             .level       (unfolded[LEVEL_W-1:0]),
-            .operand     (term_operand[3*s+l]),
-            .carry       (term_carry[3*s+l])
+            .operand     (term_operand[TABLE_LAGS*s+l]),
+            .carry       (term_carry[TABLE_LAGS*s+l])
         );
 
-        assign {count_operand[3*s+l], count_carry[3*s+l]} = count_term(unfolded, values[0+:PROD_W]);
+        assign {count_operand[TABLE_LAGS*s+l], count_carry[TABLE_LAGS*s+l]} = count_term(
+            unfolded, values[0+:PROD_W]
+        );
       end
     end
   endgenerate
@@ -172,30 +180,42 @@ module sec_slicer_modulo (
   reg  [Z_W-1:0] trained2_reg;
   reg  [Z_W-1:0] trained2_next;
 
-  // S1: y less the tail and the lag 3 and 4 terms
+  // S1: y less the lag 3 terms
   wire [Z_W-1:0] y_wide = {{(Z_W - `SEC_FFE_OUT_W) {y[`SEC_FFE_OUT_W-1]}}, y};
-  wire [Z_W-1:0] tail_wide = {{(Z_W - TAIL_W) {fext_tail[TAIL_W-1]}}, fext_tail};
 
   always @* begin
-    z1_next = y_wide + ~tail_wide + ONE
-        + term_operand[1] + term_operand[2] + count_operand[1] + count_operand[2]
-        + term_operand[4] + term_operand[5] + count_operand[4] + count_operand[5]
-        + term_operand[7] + term_operand[8] + count_operand[7] + count_operand[8]
-        + term_carry[1] + term_carry[2] + count_carry[1] + count_carry[2]
-        + term_carry[4] + term_carry[5] + count_carry[4] + count_carry[5]
-        + term_carry[7] + term_carry[8] + count_carry[7] + count_carry[8];
+    z1_next = y_wide
+        + term_operand[1] + count_operand[1] + term_operand[3] + count_operand[3]
+        + term_operand[5] + count_operand[5]
+        + term_carry[1] + count_carry[1] + term_carry[3] + count_carry[3]
+        + term_carry[5] + count_carry[5];
   end
 
-  // S2: lag 2 terms
+  // S2: lag 2 terms, the tail and the lag 4 products
   // The PAM2 path keeps its own sum, so that the slicer mode of S3 alone
   // decides whether a decision carries the feedback.
+  wire [Z_W-1:0] tail_wide = {{(Z_W - TAIL_W) {fext_tail[TAIL_W-1]}}, fext_tail};
+  wire [Z_W-1:0] lag4_wide[0:2];
   reg [Z_W-1:0] lag2_sum;
 
+  generate
+    for (s = 0; s < 3; s = s + 1) begin : g_lag4
+      assign lag4_wide[s] = {
+        {(Z_W - LAG4_W) {fext_lag4[s*LAG4_W+LAG4_W-1]}}, fext_lag4[s*LAG4_W+:LAG4_W]
+      };
+    end
+  endgenerate
+
+  // The tail and the products are subtracted as inverted operands with
+  // their four carries folded into one constant.
+  localparam [Z_W-1:0] FOUR = 4;
+
   always @* begin
-    lag2_sum = term_operand[0] + term_operand[3] + term_operand[6]
-        + count_operand[0] + count_operand[3] + count_operand[6]
-        + term_carry[0] + term_carry[3] + term_carry[6]
-        + count_carry[0] + count_carry[3] + count_carry[6];
+    lag2_sum = term_operand[0] + term_operand[2] + term_operand[4]
+        + count_operand[0] + count_operand[2] + count_operand[4]
+        + term_carry[0] + term_carry[2] + term_carry[4]
+        + count_carry[0] + count_carry[2] + count_carry[4]
+        + ~tail_wide + ~lag4_wide[0] + ~lag4_wide[1] + ~lag4_wide[2] + FOUR;
     z2_next = z1_reg + lag2_sum;
     trained2_next = z1_reg + lag2_sum + less1_reg + less_tap2 + {{(Z_W - 1) {1'b0}}, less_carry2};
   end

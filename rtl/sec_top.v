@@ -71,6 +71,8 @@ module sec_top #(
   localparam PATHS = `SEC_PATHS;
   localparam LIVE_W = `SEC_LIVE_W;
   localparam FEXT_TABLE_W = PATHS * `SEC_FEXT_TABLE_LAGS * 8 * `SEC_FB_PROD_W;
+  localparam FEXT_IN_W = (THP != 0) ? `SEC_FEXT_OPERAND_W : `SEC_LEVEL_W;
+  localparam OPERAND_W = `SEC_FEXT_OPERAND_W;
 
   // Signals that only timing recovery and diagnostics consume are left unread
   // until those units are connected, so UNUSED is waived here.
@@ -164,6 +166,14 @@ module sec_top #(
   wire dec_valid;
   wire [PAIRS*DEC_LEVEL_W-1:0] dec_level;
   wire [PAIRS*`SEC_ERR_W-1:0] slc_error;
+  wire [PATHS*`SEC_THP_FEXT_PROD_W-1:0] fext_lag4;
+  wire fext_valid;
+  wire [PAIRS*FEXT_IN_W-1:0] fext_in;
+  wire operand_valid;
+  wire [PAIRS*OPERAND_W-1:0] operand;
+
+  // The DFE build has no partner set to rebuild with
+  wire [PAIRS*`SEC_THP_TAPS*`SEC_COEF_W-1:0] train_set;
 
   // Capture stream for the diagnostics unit
   wire cap_valid;
@@ -511,6 +521,32 @@ module sec_top #(
       .ovf_ffe      (ovf_ffe)
   );
 
+  // FEXT runs on the partner's rebuilt sequence in the THP build and on the
+  // decisions in the DFE build
+  generate
+    if (THP != 0) begin : g_rebuild
+      sec_fext_rebuild u_rebuild (
+          .clk          (clk),
+          .reset        (reset),
+          .cfg_rate     (cfg_rate),
+          .track_state  (train_state == `SEC_ST_TRACK),
+          .dec_valid    (dec_valid),
+          .dec_level    (dec_level),
+          .partner_set  (train_set),
+          .operand_valid(operand_valid),
+          .operand      (operand)
+      );
+
+      assign fext_valid = operand_valid;
+      assign fext_in    = operand;
+    end else begin : g_decisions
+      assign operand_valid = 1'b0;
+      assign operand       = {(PAIRS * OPERAND_W) {1'b0}};
+      assign fext_valid    = dec_valid;
+      assign fext_in       = dec_level;
+    end
+  endgenerate
+
   sec_fext #(
       .THP      (THP),
       .TAPS     (FEXT_TAPS),
@@ -520,8 +556,8 @@ module sec_top #(
       .clk          (clk),
       .reset        (reset),
       .cfg_rate     (cfg_rate),
-      .dec_valid    (dec_valid),
-      .dec_level    (dec_level),
+      .dec_valid    (fext_valid),
+      .dec_level    (fext_in),
       .ffe_valid    (ffe_valid),
       .swap_mark    (swap_mark),
       .swap_class   (swap_class),
@@ -540,6 +576,7 @@ module sec_top #(
       .grp_rd_data  (fext_grp_rd_data),
       .fext_tail    (fext_tail),
       .fext_table   (fext_table),
+      .fext_lag4    (fext_lag4),
       .ovf_fext     (ovf_fext)
   );
 
@@ -557,6 +594,7 @@ module sec_top #(
       .ffe_out         (ffe_out),
       .fext_tail       (fext_tail),
       .fext_table      (fext_table),
+      .fext_lag4       (fext_lag4),
       .swap_mark       (swap_mark),
       .swap_class      (swap_class),
       .coef_wr_valid   (coef_wr_valid),
@@ -576,6 +614,7 @@ module sec_top #(
       .m_decision_valid(m_decision_valid),
       .m_decision_data (m_decision_data),
       .slc_error       (slc_error),
+      .train_set       (train_set),
       .ovf_slicer      (ovf_slicer),
       .ovf_train       (ovf_train)
   );
@@ -661,6 +700,8 @@ module sec_top #(
       .res_data         (res_data),
       .dec_valid        (dec_valid),
       .dec_level        (dec_level),
+      .operand_valid    (operand_valid),
+      .operand          (operand),
       .slc_valid        (m_decision_valid),
       .slc_error        (slc_error),
       .ffe_live_q       (ffe_live_q),

@@ -32,6 +32,7 @@ module sec_train_fb #(
 
     output reg  [`SEC_DFE_TABLE_TAPS*`SEC_TFB_NINE_W-1:0] nine_reg,
     output wire [                             TAIL_W-1:0] tail,
+    output wire [                   TAPS*`SEC_COEF_W-1:0] live_set,
     output wire                                           saturated
 );
 
@@ -206,6 +207,14 @@ module sec_train_fb #(
   end
 
   assign tail = cfg_rate ? hold2_reg : chain_reg[TAIL_W-1:0];
+
+  // Live set without guard bits, for the partner rebuild
+  genvar g;
+  generate
+    for (g = 0; g < TAPS; g = g + 1) begin : g_coef
+      assign live_set[g*COEF_W+:COEF_W] = live_reg[g*LIVE_W+GUARD_W+:COEF_W];
+    end
+  endgenerate
 
   // Saturation is flagged from a register per tap, off the update path
   assign saturated = |clipped_reg;

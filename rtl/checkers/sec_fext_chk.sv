@@ -2,7 +2,9 @@
 `include "sec_defs.vh"
 
 module sec_fext_chk #(
-    parameter TAPS = `SEC_FEXT_TAPS
+    parameter TAPS       = `SEC_FEXT_TAPS,
+    parameter THP        = 0,
+    parameter MARK_DELAY = 5
 ) (
     input logic                   clk,
     input logic                   reset,
@@ -15,11 +17,14 @@ module sec_fext_chk #(
     input logic                   coef_rd_valid,
     input logic [`SEC_COEF_W-1:0] coef_rd_data,
     input logic                   prod_valid_reg,
-    input logic [            4:0] mark_reg,
+    input logic [ MARK_DELAY-1:0] mark_reg,
     input logic                   count_run_reg,
     input logic [       TAPS-1:2] token_reg,
     input logic                   lag2_exchange_reg
 );
+
+  // The THP build takes the rebuilt operand one cycle after the decision
+  localparam int LATE = (THP != 0) ? 1 : 0;
 
   logic wave_active;
   logic [2:0] ready_count;
@@ -31,14 +36,15 @@ module sec_fext_chk #(
     else if (ready_count != 3'd7) ready_count <= ready_count + 3'd1;
   end
 
-  // Decision n follows y(n) by three cycles
+  // Decision n follows y(n) by three cycles, its operand by four
   a_decision_after_ffe :
-  assert property (@(posedge clk) disable iff (reset) (ready_count >= 3'd3 && dec_valid) |-> $past(
-      ffe_valid, 3
+  assert property (@(posedge clk) disable iff (reset) (ready_count >= 3'(3 + LATE) && dec_valid) |-> $past(
+      ffe_valid, 3 + LATE
   ))
   else $error("dec_valid without ffe_valid three cycles before");
 
-  // A new tail is presented only in an ffe_valid cycle
+  // A new tail is presented only in an ffe_valid cycle (one cycle later in
+  // the THP build)
   // Every pipeline assumes a regular cadence, so this is checked two cycles
   // late and only inside a stretch of regular beats around the change.
   logic [11:0] ffe_history;
@@ -50,8 +56,11 @@ module sec_fext_chk #(
   assign regular = cfg_rate ? (ffe_history == 12'h555 || ffe_history == 12'hAAA) : (&ffe_history);
 
   a_tail_on_ffe_valid :
-  assert property (@(posedge clk) disable iff (reset)
-      (regular && $past(prod_valid_reg, 3)) |-> $past(ffe_valid, 2))
+  assert property (@(posedge clk) disable iff (reset) (regular && $past(
+      prod_valid_reg, 3
+  )) |-> $past(
+      ffe_valid, 2 + LATE
+  ))
   else $error("fext_tail changed outside an ffe_valid cycle");
 
   // The wavefront owns the banks
@@ -76,7 +85,9 @@ module sec_fext_chk #(
 endmodule
 
 bind sec_fext sec_fext_chk #(
-    .TAPS(TAPS)
+    .TAPS      (TAPS),
+    .THP       (THP),
+    .MARK_DELAY(MARK_DELAY)
 ) u_sec_fext_chk (
     .clk              (clk),
     .reset            (reset),

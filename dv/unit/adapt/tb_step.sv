@@ -10,7 +10,14 @@ module tb_step #(
   localparam int FINEST = `SEC_STEP_FINEST;
   localparam int CANCEL_POINT = (THP != 0) ? `SEC_STEP_P_THP : `SEC_STEP_P_CANCEL;
   localparam int CANCEL_SYM_W = (THP != 0) ? `SEC_THP_W : `SEC_LEVEL_W;
-  localparam int FEXT_SYM_W = (THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W;
+  localparam int FEXT_SYM_W = (THP != 0) ? `SEC_FEXT_OPERAND_W : `SEC_LEVEL_W;
+  localparam int FEXT_POINT = (THP != 0) ? `SEC_STEP_P_FEXT_THP : `SEC_STEP_P_FB;
+
+  // In the THP build FEXT entry 0 is a level of +1 on a short lag, scaled by
+  // 32 onto the operand's point, and entry 1 the operand -2^-5
+  localparam int FEXT_LEVEL_SHIFT = (THP != 0) ? `SEC_THP_FRAC : 0;
+  localparam int FEXT_FIRST_X = (THP != 0) ? 32 : 1;
+  localparam int FEXT_FIRST_POINT = (THP != 0) ? `SEC_STEP_P_FB : FEXT_POINT;
   localparam int DFE_TAPS = `SEC_DFE_TAPS;
 
   // One full period of the dither word, so the average is the expectation
@@ -47,6 +54,7 @@ module tb_step #(
       .STEP_POINT(CANCEL_POINT),
       .DITHER    (`SEC_DITHER_ECHO)
   ) u_echo (
+      .level_entry(2'b00),
       .clk      (clk),
       .reset    (reset),
       .update   (run),
@@ -64,10 +72,12 @@ module tb_step #(
   sec_adapt_group #(
       .ENTRIES   (2),
       .TAPS      (16),
-      .SYM_W     (FEXT_SYM_W),
-      .STEP_POINT(`SEC_STEP_P_FB),
-      .DITHER    (`SEC_DITHER_FEXT)
+      .SYM_W      (FEXT_SYM_W),
+      .STEP_POINT (FEXT_POINT),
+      .DITHER     (`SEC_DITHER_FEXT),
+      .LEVEL_SHIFT(FEXT_LEVEL_SHIFT)
   ) u_fext (
+      .level_entry((THP != 0) ? 2'b01 : 2'b00),
       .clk      (clk),
       .reset    (reset),
       .update   (run),
@@ -76,7 +86,7 @@ module tb_step #(
       .group    (3'd0),
       .clear    (1'b0),
       .rd_data  ('0),
-      .regressor({-FEXT_SYM_W'(1), FEXT_SYM_W'(1)}),
+      .regressor({-FEXT_SYM_W'(1), FEXT_SYM_W'(FEXT_FIRST_X)}),
       .wr_en    (fext_write_en),
       .wr_data  (fext_write),
       .saturated()
@@ -226,8 +236,8 @@ module tb_step #(
 
     judge("echo", 1, CANCEL_POINT, echo_writes, echo_total[0]);
     judge("echo", -1, CANCEL_POINT, echo_writes, echo_total[1]);
-    judge("FEXT", 1, `SEC_STEP_P_FB, fext_writes, fext_total[0]);
-    judge("FEXT", -1, `SEC_STEP_P_FB, fext_writes, fext_total[1]);
+    judge("FEXT", 1, FEXT_FIRST_POINT, fext_writes, fext_total[0]);
+    judge("FEXT", -1, FEXT_POINT, fext_writes, fext_total[1]);
     judge("FFE", 1, `SEC_STEP_P_FFE, UPDATES, live_of(g_ffe[0].u_pair.g_tap[0].live_reg));
     judge("FFE", -1, `SEC_STEP_P_FFE, UPDATES, live_of(g_ffe[1].u_pair.g_tap[0].live_reg));
     if (THP == 0) begin
