@@ -14,6 +14,7 @@ module tb_slicer;
   localparam LEVEL_W = (THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W;
   localparam TAIL_W = (THP != 0) ? `SEC_THP_SLICE_W : `SEC_SLICE_W;
   localparam TABLE_W = `SEC_PATHS * `SEC_FEXT_TABLE_LAGS * 8 * `SEC_FB_PROD_W;
+  localparam LAG4_W = `SEC_PATHS * `SEC_THP_FEXT_PROD_W;
   localparam CHECK_VALID = 1;
   localparam CHECK_LEVEL = 2;
   localparam CHECK_OUT = 4;
@@ -31,6 +32,7 @@ module tb_slicer;
   reg  [PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out = '0;
   reg  [        PAIRS*TAIL_W-1:0] fext_tail = '0;
   reg  [             TABLE_W-1:0] fext_table = '0;
+  reg  [              LAG4_W-1:0] fext_lag4 = '0;
   reg                             swap_mark = 1'b0;
   reg  [                     1:0] swap_class = 2'd0;
   reg                             coef_wr_valid = 1'b0;
@@ -67,6 +69,7 @@ module tb_slicer;
       .ffe_out         (ffe_out),
       .fext_tail       (fext_tail),
       .fext_table      (fext_table),
+      .fext_lag4       (fext_lag4),
       .swap_mark       (swap_mark),
       .swap_class      (swap_class),
       .coef_wr_valid   (coef_wr_valid),
@@ -86,6 +89,7 @@ module tb_slicer;
       .m_decision_valid(m_decision_valid),
       .m_decision_data (m_decision_data),
       .slc_error       (slc_error),
+      .train_set       (),
       .ovf_slicer      (ovf_slicer),
       .ovf_train       ()
   );
@@ -158,8 +162,10 @@ module tb_slicer;
     forever begin
       @(negedge clk);
       got = $fscanf(fd, "%s", tag);
-      while (got == 1 && tag == "F") begin
-        got = $fscanf(fd, "%h", fext_table);
+      // F sets the level tables and L the lag 4 products of the THP build
+      while (got == 1 && (tag == "F" || tag == "L")) begin
+        if (tag == "F") got = $fscanf(fd, "%h", fext_table);
+        else got = $fscanf(fd, "%h", fext_lag4);
         got = $fscanf(fd, "%s", tag);
       end
       if (got != 1) $fatal(1, "case file ends without E at cycle %0d", cycle);

@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 """Writes one modulo slicer test case for sec_slicer in the THP build, in the
-case format of the slicer testbench: per-cycle stimulus and expected outputs."""
+case format of the slicer testbench: per-cycle stimulus and expected outputs.
+
+Lags 2 and 3 come from the level tables on u, and the FEXT tail and the lag 4
+products on the rebuilt operand are presented one cycle after y."""
 
 import argparse
 import random
@@ -16,6 +19,8 @@ PROD_W = sec("FB_PROD_W")
 PATHS = sec("PATHS")
 LAGS = sec("FEXT_TABLE_LAGS")
 FIRST_LAG = sec("FEXT_FIRST_LAG")
+REBUILT_LAG = sec("FEXT_REBUILT_LAG")
+LAG4_W = sec("THP_FEXT_PROD_W")
 FFE_OUT_LAT = sec("FFE_OUT_LAT")
 DEC_LAT = sec("DEC_LAT")
 LAT = sec("LAT_CYCLES")
@@ -38,6 +43,7 @@ CHECK_VALID, CHECK_LEVEL, CHECK_OUT, CHECK_READ, CHECK_OVF = 1, 2, 4, 8, 16
 
 # Largest FEXT tail and slicer value the sizes allow, in Q16.14
 TAIL_BOUND = 13 * 3 * (1 << (COEF_W - 1)) * (15 + 32 * COUNT_MAX)
+LAG4_BOUND = (1 << (COEF_W - 1)) * (15 + 32 * COUNT_MAX)
 Z_BOUND = (1 << (Z_W - 1)) - 1
 
 CASES = {
@@ -107,7 +113,14 @@ class Case:
     def short_lags(self, p, n, fext):
         return sum(fext[p][s][lag - FIRST_LAG] * self.past(q, n - lag)
                    for s, q in enumerate(AGGRESSORS[p])
-                   for lag in range(FIRST_LAG, FIRST_LAG + LAGS))
+                   for lag in range(FIRST_LAG, REBUILT_LAG))
+
+    def lag4_products(self):
+        """Products of the lag 4 registers, random within their bound"""
+        rng = self.rng
+        if rng.random() < 0.1:
+            return [[rng.choice([-LAG4_BOUND, LAG4_BOUND, 0]) for _ in range(3)] for _ in range(PAIRS)]
+        return [[rng.randrange(-LAG4_BOUND, LAG4_BOUND + 1) for _ in range(3)] for _ in range(PAIRS)]
 
     def target(self):
         """A slicer value z to aim at"""
@@ -122,10 +135,10 @@ class Case:
             return rng.choice([-1, 1]) * rng.randrange(Z_BOUND // 2, Z_BOUND)
         return None
 
-    def inputs(self, p, n, fext):
+    def inputs(self, p, n, fext, lag4):
         """y and the tail that make z hit a target, within the port sizes"""
         rng = self.rng
-        terms = self.short_lags(p, n, fext)
+        terms = self.short_lags(p, n, fext) + sum(lag4)
         z = self.target()
         if z is None:
             return rng.randrange(-(1 << (FFE_OUT_W - 1)), 1 << (FFE_OUT_W - 1)), \
@@ -177,7 +190,8 @@ class Case:
         expect = {c: dict(check=0, dec_valid=0, level=0, out_valid=0, data=0, error=0, read=0, ovf=0)
                   for c in range(total + LAT)}
 
-        # Lags 3 and 4 switch in the S1 cycle of decision M, lag 2 one cycle later
+        # Lag 3 switches in the S1 cycle of decision M and lag 2 one cycle later. The
+        # lag 4 entries switch with lag 3 and must not reach z.
         tables = {0: self.table_word(self.fext_epochs[0][1], range(LAGS))}
         for (start, fext), (_, old) in zip(self.fext_epochs[1:], self.fext_epochs):
             tables[self.beat(start)] = self.table_word(fext, (1, 2)) | self.table_word(old, (0,))
@@ -185,17 +199,19 @@ class Case:
 
         low, high = self.reset_window
         stimulus = {}
+        late = {}
         lines = []
         for n in range(self.symbols):
             if n == self.restart:
                 self.origin = n
             fext = self.fext_for(n)
             y, tail, results = [], [], []
+            lag4 = self.lag4_products()
             for p in range(PAIRS):
-                y_p, tail_p = self.inputs(p, n, fext)
+                y_p, tail_p = self.inputs(p, n, fext, lag4[p])
                 y.append(y_p)
                 tail.append(tail_p)
-                z = y_p - tail_p - self.short_lags(p, n, fext)
+                z = y_p - tail_p - self.short_lags(p, n, fext) - sum(lag4[p])
                 if not -(1 << (Z_W - 1)) <= z < 1 << (Z_W - 1):
                     sys.exit(f"decision {n} pair {p}: z {z} outside {Z_W} bits")
                 index, soft, error, u, clipped = decide(z, self.pam2)
@@ -205,7 +221,8 @@ class Case:
                 results.append((index, soft, error, u, clipped))
             for p in range(PAIRS):
                 self.unfolded[p].append(results[p][3])
-            stimulus[self.beat(n)] = (y, tail)
+            stimulus[self.beat(n)] = y
+            late[self.beat(n) + 1] = (tail, [value for pair in lag4 for value in pair])
 
             # A reset kills every beat still in the pipeline
             d = expect[self.beat(n) + DEC_OFFSET]
@@ -235,10 +252,15 @@ class Case:
                 lines.append(f"F {tables[c]:0{PATHS * LAGS * 8 * PROD_W // 4}x}")
             valid = int(c in beats)
             if valid:
-                y, tail = stimulus[c]
+                y = stimulus[c]
             else:
                 y = [rng.randrange(1 << FFE_OUT_W) for _ in range(PAIRS)]
+            if c - 1 in beats:
+                tail, lag4 = late[c]
+            else:
                 tail = [rng.randrange(1 << TAIL_W) for _ in range(PAIRS)]
+                lag4 = [rng.randrange(1 << LAG4_W) for _ in range(PATHS)]
+            lines.append(f"L {hexfield(lag4, LAG4_W)}")
             write = self.writes.get(c)
             read = self.reads.get(c)
             mark = int(rng.random() < 0.01)
