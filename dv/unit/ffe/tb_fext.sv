@@ -1,4 +1,8 @@
 // sec_fext unit testbench with its own reference of the tail, tables, group port and swap
+//
+// In the THP build the inputs are the rebuilt operands o (Q7.5) one cycle
+// after the decision, every product on o is rounded to 14 fraction bits, lag 4
+// leaves as product registers and the tail lands one cycle after y.
 `timescale 1ns / 1ps
 `include "sec_defs.vh"
 
@@ -17,8 +21,12 @@ module tb_fext #(
   localparam int LAG0 = `SEC_FEXT_FIRST_LAG;
   localparam int CHAIN0 = `SEC_FEXT_CHAIN_LAG - `SEC_FEXT_FIRST_LAG;
   localparam int PW = `SEC_FB_PROD_W;
-  localparam int LW = (THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W;
+  localparam int LW = (THP != 0) ? `SEC_FEXT_OPERAND_W : `SEC_LEVEL_W;
   localparam int TW = (THP != 0) ? `SEC_THP_SLICE_W : `SEC_SLICE_W;
+  localparam int LATE = (THP != 0) ? 1 : 0;
+  localparam int P4W = `SEC_THP_FEXT_PROD_W;
+  localparam int FRAC = `SEC_THP_FRAC;
+  localparam int OPERAND_MAX = 79 << `SEC_THP_FRAC;
 
   int rate;
   int step;
@@ -48,6 +56,7 @@ module tb_fext #(
   logic [PATHS*2*24-1:0] grp_rd_data;
   logic [PAIRS*TW-1:0] fext_tail;
   logic [PATHS*3*8*PW-1:0] fext_table;
+  logic [PATHS*P4W-1:0] fext_lag4;
   logic ovf_fext;
 
   sec_fext #(
@@ -79,13 +88,19 @@ module tb_fext #(
       .grp_rd_data  (grp_rd_data),
       .fext_tail    (fext_tail),
       .fext_table   (fext_table),
+      .fext_lag4    (fext_lag4),
       .ovf_fext     (ovf_fext)
   );
 
   always #1 clk = ~clk;
 
-  // Decisions per symbol, unfolded ones a + 32k in the THP build
+  // Decisions per symbol, operands o in the THP build
   longint level_in[PAIRS][NB];
+
+  // Lag 4 coefficient used by decision n (THP build)
+  longint lag4_used[PATHS][NB];
+  bit lag4_known[PATHS][NB];
+  int lag4_checks;
 
   // Reference banks per path and tap (tap k is lag k + 2)
   longint live_ref[PATHS][TAPS];
@@ -153,6 +168,12 @@ module tb_fext #(
     if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, what);
   endtask
 
+  // One product, rounded from 19 to 14 fraction bits on o
+  function automatic longint product(longint coef, longint value);
+    if (THP != 0) return (coef * value + (64'sd1 <<< (FRAC - 1))) >>> FRAC;
+    return coef * value;
+  endfunction
+
   // Tail per spec: lags 5 and up of fext_p(n)
   function automatic longint tail_ref(int p, int n, output bit known);
     longint acc;
@@ -163,7 +184,7 @@ module tb_fext #(
         int m;
         m = n - (k + LAG0);
         if (m < 0 || !used_known[3*p+s][k][m]) known = 0;
-        else acc += coef_used[3*p+s][k][m] * level_in[aggressor(p, s)][m];
+        else acc += product(coef_used[3*p+s][k][m], level_in[aggressor(p, s)][m]);
       end
     end
     return acc;
@@ -174,7 +195,14 @@ module tb_fext #(
     for (int j = 0; j < NB; j++) begin
       for (int p = 0; p < PAIRS; p++) begin
         level_in[p][j] = 2 * $urandom_range(0, 15) - 15;
-        if (THP != 0) level_in[p][j] += 32 * (int'($urandom_range(0, 4)) - 2);
+        if (THP != 0) begin
+          case ($urandom_range(0, 3))
+            0: level_in[p][j] = (level_in[p][j] + 32 * (int'($urandom_range(0, 4)) - 2)) <<< FRAC;
+            1: level_in[p][j] = int'($urandom_range(0, 1023)) - 512;
+            2: level_in[p][j] = $urandom_range(0, 1) ? OPERAND_MAX : -OPERAND_MAX;
+            default: level_in[p][j] = int'($urandom_range(0, 2 * OPERAND_MAX)) - OPERAND_MAX;
+          endcase
+        end
         if ($urandom_range(0, 31) == 0) level_in[p][j] = 0;
       end
     end
@@ -243,10 +271,11 @@ module tb_fext #(
   task automatic drive(int c);
     int j;
 
-    // y(n) at T0(n + 8) + 8 and decision n at T0(n + 8) + 11
+    // y(n) at T0(n + 8) + 8 and decision n at T0(n + 8) + 11, its operand
+    // one cycle later
     j = beat_at(c - 8);
     ffe_valid = (j >= 0);
-    j = beat_at(c - 11);
+    j = beat_at(c - 11 - LATE);
     dec_valid = (j >= 0);
     for (int p = 0; p < PAIRS; p++)
       dec_level[LW*p+:LW] = (j >= PRE) ? level_in[p][j-PRE][LW-1:0] : LW'($urandom());
@@ -300,7 +329,10 @@ module tb_fext #(
           longint got;
           got = sext(fext_table[PW*((path*3+lag)*8+i)+:PW], PW);
           table_checks++;
-          if (got != table_coef[c-1][path][lag] * (2 * i + 1))
+          // The THP build has no lag 4 table
+          if (THP != 0 && lag == 2) begin
+            if (got != 0) fail($sformatf("lag 4 table path %0d m %0d not zero", path, 2 * i + 1));
+          end else if (got != table_coef[c-1][path][lag] * (2 * i + 1))
             fail($sformatf(
                  "table path %0d lag %0d m %0d: got %0d expected %0d",
                  path,
@@ -330,7 +362,7 @@ module tb_fext #(
     bit known;
     longint t;
 
-    j = beat_at(c - 8);
+    j = beat_at(c - 8 - LATE);
     n = j - PRE;
     if (j >= 0 && n >= check_from_beat && (reset_from < 0 || c < reset_from)) begin
       for (int p = 0; p < PAIRS; p++) begin
@@ -345,6 +377,31 @@ module tb_fext #(
                  ));
         end
       end
+    end
+
+    // Lag 4 products of decision n in its S2 cycle, T0(n + 8) + 9
+    j = beat_at(c - 9);
+    n = j - PRE;
+    if (THP != 0 && j >= 0 && n >= check_from_beat && (reset_from < 0 || c < reset_from)) begin
+      for (int path = 0; path < PATHS; path++) begin
+        longint want;
+        want = product(lag4_used[path][n], level_in[aggressor(path / 3, path % 3)][n-4]);
+        if (!lag4_known[path][n]) begin
+          fail($sformatf("lag 4 reference unknown path %0d n %0d", path, n));
+        end else begin
+          lag4_checks++;
+          if (sext(fext_lag4[P4W*path+:P4W], P4W) != want)
+            fail($sformatf(
+                 "lag 4 path %0d n %0d: got %0d expected %0d",
+                 path,
+                 n,
+                 sext(fext_lag4[P4W*path+:P4W], P4W),
+                 want
+                 ));
+        end
+      end
+    end else if (THP == 0 && fext_lag4 !== '0) begin
+      fail("lag 4 products in the DFE build");
     end
 
     check_tables(c);
@@ -423,9 +480,19 @@ module tb_fext #(
       table_known.delete(c - 4);
     end
 
-    // Chain products with decision m in cycle T0(m + PRE + 5) + 6, exchanging first
-    m = beat_at(c - 6) - PRE - 5;
-    if (beat_at(c - 6) >= 0 && m >= 0) begin
+    // Lag 4 coefficient of decision n as it stands in T0(n + 8) + 8
+    m = beat_at(c - 8) - PRE;
+    if (THP != 0 && beat_at(c - 8) >= 0 && m >= 0) begin
+      for (int path = 0; path < PATHS; path++) begin
+        lag4_used[path][m]  = live_ref[path][2] >>> GUARD;
+        lag4_known[path][m] = live_known[path][2];
+      end
+    end
+
+    // Chain products with decision m in cycle T0(m + PRE + 5) + 6 (one cycle
+    // later in the THP build), exchanging first
+    m = beat_at(c - 6 - LATE) - PRE - 5;
+    if (beat_at(c - 6 - LATE) >= 0 && m >= 0) begin
       foreach (wave_m[w]) begin
         for (int k = CHAIN0; k < TAPS; k++) begin
           if (m == wave_m[w] - (k + LAG0)) begin
@@ -441,15 +508,27 @@ module tb_fext #(
       end
     end
 
-    // Table lags switch so lags 3 and 4 are new from T0(M + PRE) + 8 and lag 2 one cycle later
+    // Table lags switch so lags 3 and 4 are new from T0(M + PRE) + 8 and lag 2 one cycle later.
+    // In the THP build lag 3 switches with chain lag 5 and lags 2 and 4 after
+    // decision M - 1 formed its lag 4 product in T0(M + PRE) + 7.
     foreach (wave_m[w]) begin
-      if (c == t0(wave_m[w] + PRE) + 6) begin
+      if (THP != 0) begin
+        if (c == t0(wave_m[w] + PRE - 1) + 7) begin
+          for (int path = 0; path < PATHS; path++) exchange(path, 1);
+        end
+        if (c == t0(wave_m[w] + PRE) + 7) begin
+          for (int path = 0; path < PATHS; path++) begin
+            exchange(path, 0);
+            exchange(path, 2);
+          end
+        end
+      end else if (c == t0(wave_m[w] + PRE) + 6) begin
         for (int path = 0; path < PATHS; path++) begin
           exchange(path, 1);
           exchange(path, 2);
         end
       end
-      if (c == t0(wave_m[w] + PRE) + 7) begin
+      if (THP == 0 && c == t0(wave_m[w] + PRE) + 7) begin
         for (int path = 0; path < PATHS; path++) exchange(path, 0);
       end
     end
@@ -571,6 +650,7 @@ module tb_fext #(
     errors = 0;
     checks = 0;
     table_checks = 0;
+    lag4_checks = 0;
 
     reset = 1'b1;
     swap_mark = 1'b0;
@@ -586,8 +666,13 @@ module tb_fext #(
       advance(cyc);
     end
 
-    if (checks < 1000 || table_checks < 10000)
-      fail($sformatf("only %0d checks and %0d table checks ran", checks, table_checks));
+    if (checks < 1000 || table_checks < 10000 || (THP != 0 && lag4_checks < 1000))
+      fail($sformatf(
+           "only %0d checks, %0d table checks and %0d lag 4 checks ran",
+           checks,
+           table_checks,
+           lag4_checks
+           ));
     if (errors == 0) begin
       $display("PASS %s: %0d checks, %0d table checks", name, checks, table_checks);
       $finish;
