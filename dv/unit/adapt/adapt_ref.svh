@@ -335,9 +335,17 @@ function automatic longint next_update_value(int path, int k, int j, bit negativ
   return longint'(ref_next[path][k]) + (negative ? -delta : delta);
 endfunction
 
+// In the THP build lags from 4 on take the rebuilt operand with P = 15, lags 2
+// and 3 the unfolded decision with P = 20, and the word is used past P = 15
+localparam int FEXT_DITHER_POINT = (THP != 0) ? `SEC_STEP_P_FEXT_THP : 20;
+
 function automatic longint fext_update_value(int path, int k, int n, bit negative, int shift);
   int aggressor = aggressor_of(path);
-  longint delta = step_of(decision_of(aggressor, n - (k + 2)), 20, shift, ref_rho_fext[path]);
+  int lag = k + 2;
+  longint delta;
+  if (THP != 0 && lag >= `SEC_FEXT_REBUILT_LAG)
+    delta = step_of(operand_of(aggressor, n - lag), `SEC_STEP_P_FEXT_THP, shift, ref_rho_fext[path]);
+  else delta = step_of(decision_of(aggressor, n - lag), 20, shift, ref_rho_fext[path]);
   return longint'(ref_fext[path][k]) + (negative ? -delta : delta);
 endfunction
 
@@ -512,7 +520,7 @@ task automatic ref_compare(longint t, bit landing_only = 0);
       ref_fext[path][k] = int'(sat_live(value));
     end
     if (!init_write) n_fext_writes++;
-    if (!init_write && dither_used(20, ring[index].fext_shift)) begin
+    if (!init_write && dither_used(FEXT_DITHER_POINT, ring[index].fext_shift)) begin
       ref_rho_fext[path] = dither_next(ref_rho_fext[path]);
       n_dithered_fext++;
     end

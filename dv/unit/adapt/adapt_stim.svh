@@ -81,6 +81,18 @@ function automatic int decision_symbol();
   return odd_level();
 endfunction
 
+// Rebuilt FEXT operand of a decision (Q7.5): 32 u outside TRACK, a rebuilt
+// value in -16 to 16 in TRACK, or anything the width holds
+function automatic int operand_symbol(int decision);
+  int choice;
+  if (THP == 0) return 0;
+  choice = pick(0, 3);
+  if (choice == 0) return decision * 32;
+  if (choice == 1) return pick(-512, 511);
+  if (choice == 2) return pick(0, 1) ? -2528 : 2528;
+  return pick(-2528, 2528);
+endfunction
+
 function automatic int spread(int narrow, int wide);
   int choice = pick(0, 9);
   if (choice < 5) return pick(-narrow, narrow - 1);
@@ -171,6 +183,8 @@ task automatic stim_start();
   nxt_res_data = 0;
   nxt_dec_valid = 0;
   nxt_dec_level = 0;
+  nxt_operand_valid = 0;
+  nxt_operand = 0;
   nxt_slc_valid = 0;
   nxt_slc_error = 0;
   nxt_echo_rd = 0;
@@ -193,6 +207,7 @@ task automatic new_segment();
     for (int p = 0; p < PAIRS; p++) begin
       res_value[p][i] = spread(64, 2048);
       dec_value[p][i] = decision_symbol();
+      operand_value[p][i] = operand_symbol(dec_value[p][i]);
       err_value[p][i] = spread(256, 4096);
     end
     if (!closed_loop && clip_left == 0 && chance(2500)) begin
@@ -404,6 +419,12 @@ task automatic stim_cycle(longint c);
     nxt_dec_level[DEC_W*p+:DEC_W] = DEC_W'((beat >= 0) ? dec_value[p][beat] : decision_symbol());
 
   beat = beat_at(c, `SEC_LAT_CYCLES);
+  nxt_operand_valid = beat >= 0;
+  if (THP != 0) begin
+    for (int p = 0; p < PAIRS; p++)
+      nxt_operand[OPERAND_W*p+:OPERAND_W] = OPERAND_W'((beat >= 0) ? operand_value[p][beat] :
+                                                       pick(-4096, 4095));
+  end
   nxt_slc_valid = beat >= 0;
   for (int p = 0; p < PAIRS; p++) begin
     if (beat >= 0 && closed_loop) err_value[p][beat] = loop_error(p, beat - PRE_DECISIONS);

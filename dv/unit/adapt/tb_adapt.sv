@@ -16,6 +16,7 @@ module tb_adapt #(
   // build, and FEXT regressors are levels or unfolded decisions u.
   localparam SYM_W = (THP != 0) ? `SEC_THP_W : `SEC_LEVEL_W;
   localparam DEC_W = (THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W;
+  localparam OPERAND_W = `SEC_FEXT_OPERAND_W;
   localparam FFE_TAPS = `SEC_FFE_TAPS;
   localparam FFE_PRE = `SEC_FFE_PRE;
   localparam DFE_TAPS = `SEC_DFE_TAPS;
@@ -64,6 +65,7 @@ module tb_adapt #(
   int tx_level[PAIRS][MAX_BEATS+OFS];
   int res_value[PAIRS][MAX_BEATS+OFS];
   int dec_value[PAIRS][MAX_BEATS];
+  int operand_value[PAIRS][MAX_BEATS];
   int err_value[PAIRS][MAX_BEATS];
   bit [PAIRS-1:0] clip_flags[MAX_BEATS+OFS];
   int hold_value;
@@ -104,6 +106,8 @@ module tb_adapt #(
   logic [PAIRS*16-1:0] cur_res_data, nxt_res_data;
   logic cur_dec_valid, nxt_dec_valid;
   logic [PAIRS*DEC_W-1:0] cur_dec_level, nxt_dec_level;
+  logic cur_operand_valid, nxt_operand_valid;
+  logic [PAIRS*OPERAND_W-1:0] cur_operand, nxt_operand;
   logic cur_slc_valid, nxt_slc_valid;
   logic [PAIRS*16-1:0] cur_slc_error, nxt_slc_error;
   logic [PAIRS*FFE_TAPS*8-1:0] cur_ffe_q, nxt_ffe_q;
@@ -166,6 +170,8 @@ module tb_adapt #(
       .res_data         (cur_res_data),
       .dec_valid        (cur_dec_valid),
       .dec_level        (cur_dec_level),
+      .operand_valid    (cur_operand_valid),
+      .operand          (cur_operand),
       .slc_valid        (cur_slc_valid),
       .slc_error        (cur_slc_error),
       .ffe_live_q       (cur_ffe_q),
@@ -246,6 +252,12 @@ module tb_adapt #(
   function automatic int decision_of(int pair, int n);
     if (n < -PRE_DECISIONS) return 0;
     return dec_value[pair][n+PRE_DECISIONS];
+  endfunction
+
+  // Rebuilt FEXT operand o of decision n (THP build)
+  function automatic int operand_of(int pair, int n);
+    if (n < -PRE_DECISIONS) return 0;
+    return operand_value[pair][n+PRE_DECISIONS];
   endfunction
 
   function automatic int error_of(int pair, int n);
@@ -410,6 +422,8 @@ module tb_adapt #(
     cur_res_data   <= nxt_res_data;
     cur_dec_valid  <= nxt_dec_valid;
     cur_dec_level  <= nxt_dec_level;
+    cur_operand_valid <= nxt_operand_valid;
+    cur_operand    <= nxt_operand;
     cur_slc_valid  <= nxt_slc_valid;
     cur_slc_error  <= nxt_slc_error;
     cur_ffe_q      <= nxt_ffe_q;
