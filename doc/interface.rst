@@ -534,18 +534,18 @@ with soft value and error from f by the formulas above.
 
 ``m_decision`` carries the folded decision (the index of a and the soft value
 of f) and ``slc_error`` carries e. ``dec_level`` carries u, which feeds
-sec_fext and the FEXT regressor of sec_adapt. The timing detector will take
-u as well, and is specified with its unit.
+the level tables of lags 2 and 3, their FEXT regressors in sec_adapt and
+sec_fext_rebuild, whose operand o feeds sec_fext and the other FEXT
+regressors. The timing detector will take u as well, and is specified with
+its unit.
 
-FEXT is linear in the line signal, so it works on u throughout. The level
-tables of lags 2 to 4 hold the same eight odd multiples ``X * a`` as in the
-DFE build, and the short-lag term ``X * u`` is the table entry for a plus
-``X * 32 * k``, which the slicer forms from the entry for a = 1 (X itself)
-shifted left by five or six bits and negated for a negative k. The chain over
-lags 5 to 17 multiplies u directly (26-bit products, Q12.14) into a 30-bit
-tail (Q16.14). Table and chain timing, the cycles in which each lag uses its
-coefficient and the swap wavefront are those of the DFE build. Decisions keep
-the latency of `Latency`_.
+The formula for ``fext_p(n)`` above holds wherever the operand of the
+next sections is 32 u, and `FEXT on the rebuilt partner sequence (THP build)`_
+gives the general one. The level tables of lags 2 and 3 hold the same eight
+odd multiples ``X * a`` as in the DFE build, and the short-lag term ``X * u``
+is the table entry for a plus ``X * 32 * k``, which the slicer forms from the
+entry for a = 1 (X itself) shifted left by five or six bits and negated for a
+negative k. Decisions keep the latency of `Latency`_.
 
 Training feedback filter (THP build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -660,15 +660,17 @@ At 200 MBd the operand waits four cycles before the lag 4 products and five
 before the chain, so both keep the cycles of the table at either rate.
 
 A FEXT update of lag 4 or later takes ``X_ps[l-2] += d * Δ(o_q(n - l))``
-with P = 15 (one operand LSB of 2^-5 on one live LSB). Lags 2 and 3, the
-groups, the window index, the update timing and the swap at decision M are
-those of the build without the rebuild.
+with P = 15 (one operand LSB of 2^-5 on one live LSB). Lags 2 and 3 take
+``Δ(u_q(n - l))`` with P = 20 as in the DFE build. The groups, the window
+index, the update timing and the swap at decision M are unchanged. Group 0,
+for example, updates lag 2 on u and lag 10 on o in the same update.
 
-The recursion is built (sec_fext_rebuild) and tested against the reference
-model, but the top does not route FEXT through it yet. Until it does, FEXT in
-the THP build runs on u at every lag as given in `Modulo slicer and unfolded
-decisions (THP build)`_, and the other tables of this specification describe
-that build.
+Both entries of a group update take the same dither word ρ, so an entry on
+u uses ``ρ mod 2^(s - 20)`` and an entry on o ``ρ mod 2^(s - 15)`` of it. A
+FEXT word of this build is used, and advances by its 19 steps, in every
+update with ``15 < s < 31``, whatever lags its group holds. We form the u
+entry as the operand 32 u with the dither word shifted up by five bits, which
+gives the same step, so one adder per entry serves both kinds.
 
 These unit boundaries differ from the DFE build. Everywhere else in
 `Unit boundaries`_ the THP build reads v for a transmit symbol and u for a
@@ -687,8 +689,22 @@ decision.
      - 4 x 31 bits, 12 x 29 bits
      - 4 x 36 bits, 12 x 35 bits
    * - ``fext_tail``
-     - 4 x 28 bits
-     - 4 x 30 bits
+     - 4 x 28 bits in ``T0(n + 8) + 8``
+     - 4 x 30 bits in ``T0(n + 8) + 9``
+   * - ``fext_lag4`` (sec_fext to sec_slicer)
+     - zero
+     - lag 4 products ``(X_pq[2] * o_q(n - 4) + 2^4) >>> 5``, 12 x 26 bits in
+       ``T0(n + 8) + 9``
+   * - ``fext_table``
+     - lags 2 to 4
+     - lags 2 and 3, lag 4 entries zero
+   * - sec_fext input
+     - ``dec_valid``, ``dec_level`` in ``T0(n + 8) + 11``
+     - ``o_q(n)`` from sec_fext_rebuild in ``T0(n + 8) + 12``, 4 x 13 bits,
+       also to sec_adapt
+   * - ``train_set`` (sec_slicer to sec_fext_rebuild)
+     - zero
+     - the live training feedback set Q of every pair, 4 x 24 x 18 bits
    * - ``dec_level``
      - 4 x 5 bits, â
      - 4 x 8 bits, u
@@ -1150,7 +1166,9 @@ instead of decaying.
 The slicer error of decision n is an odd level away from zero only while
 the partner is silent, so FEXT, FFE and DFE have shift 31 in the CANCEL row
 of the step table after ``reset``. In the THP build the canceller regressor
-is the precoded value v and the FEXT regressor the unfolded decision u.
+is the precoded value v, and the FEXT regressor is the unfolded decision u at
+lags 2 and 3 and the rebuilt operand o from lag 4 on (see `FEXT on the
+rebuilt partner sequence (THP build)`_).
 
 Steps
 ~~~~~
@@ -1170,7 +1188,7 @@ that its expectation is exact::
 where x is the regressor as an integer and P puts one regressor LSB on one LSB
 of the live coefficient: 17 for echo and NEXT (12 in the THP build, whose
 regressor is the precoded value with 5 fraction bits), 20 for FEXT, DFE and
-the training feedback filter,
+the training feedback filter (15 for FEXT lags from 4 in the THP build),
 and 18 for the FFE, whose regressor is the residual (Q13.3). ρ is the dither
 word of the updater, defined below. Plain truncation of ``(x * 2^P) >>> s``
 would move a tap by 0 for every positive regressor and by -1 LSB for every
@@ -1393,7 +1411,8 @@ level tables through the table, which follows its coefficient):
      - ``T0(n - l + 13) + 6``
 
 Training feedback tap k of the THP build uses its coefficient in the cycle
-of DFE tap k.
+of DFE tap k. FEXT lag 4 and the chain of the THP build use theirs in the
+cycles of `FEXT on the rebuilt partner sequence (THP build)`_.
 
 With one cycle per beat, for example, an FFE update from decision m lands at
 the end of ``T0(m + 21)`` and is used first by tap k for output
@@ -2696,7 +2715,9 @@ of the same word in one cycle. Every filter unit finds the wavefront by
 counting its own beats from ``swap_mark`` and takes the rate from
 ``CTRL.RATE`` in the cycle of ``swap_mark``. sec_slicer reads the lag 3 and 4
 entries of ``fext_table`` for decision n in cycle ``T0(n + 8) + 8`` and the
-lag 2 entries in cycle ``T0(n + 8) + 9``. ``init_busy`` is high from the cycle
+lag 2 entries in cycle ``T0(n + 8) + 9``. In the THP build it reads lag 3 in
+``T0(n + 8) + 8`` and lag 2, ``fext_tail`` and ``fext_lag4`` in
+``T0(n + 8) + 9``. ``init_busy`` is high from the cycle
 after ``cmd_start`` until INIT ends, and ``capture_busy`` from the cycle after
 ``cmd_capture`` until the packet has been sent.
 
