@@ -101,7 +101,7 @@ $(eval $(call THP_MODULO_TEST,modulo_200,62))
 $(eval $(call THP_MODULO_TEST,modulo_pam2_400,63))
 $(eval $(call THP_MODULO_TEST,modulo_pam2_200,64))
 
-# FEXT on unfolded decisions, through the FEXT testbench built for the THP build
+# FEXT on rebuilt operands, through the FEXT testbench built for the THP build
 TESTS += thp_fext_400 thp_fext_200 thp_fext_small_200
 
 $(THP_DIR)/fext/Vtb_fext: dv/unit/ffe/tb_fext.sv $(FEXT_RTL) rtl/sec_defs.vh
@@ -166,3 +166,25 @@ $(eval $(call THP_REBUILD_TEST,200,92))
 .PHONY: test-thp_rebuild_residual
 test-thp_rebuild_residual:
 	$(PYTHON) -m dv.model.fext_thp --cable long --rate 400
+
+# FEXT of the THP build as the top wires it: the rebuild feeding sec_fext,
+# with the tail and the lag 4 products held against the reference model
+TESTS += thp_fext_wired_400 thp_fext_wired_200
+THP_WIRED_RTL := $(THP_REBUILD_RTL) rtl/sec_fext.v rtl/sec_fext_victim.v rtl/checkers/sec_fext_chk.sv
+
+$(THP_DIR)/wired/Vtb_fext_wired: dv/unit/thp/tb_fext_wired.sv $(THP_WIRED_RTL) rtl/sec_defs.vh
+	@mkdir -p $(THP_DIR)
+	flock $(THP_DIR)/.lock_wired $(VERILATOR) $(THP_VFLAGS) --top-module tb_fext_wired \
+	  -Mdir $(THP_DIR)/wired dv/unit/thp/tb_fext_wired.sv $(THP_WIRED_RTL)
+
+define THP_WIRED_TEST
+.PHONY: test-thp_fext_wired_$(1)
+test-thp_fext_wired_$(1): $(THP_DIR)/wired/Vtb_fext_wired dv/unit/thp/wired_case.py \
+  dv/unit/thp/rebuild_case.py dv/model/fext_thp.py
+	cd dv/unit/thp && $(PYTHON) wired_case.py --rate $(1) --seed $(2) \
+	  --out $(abspath $(THP_DIR))/wired_$(1).txt
+	$(THP_DIR)/wired/Vtb_fext_wired $(THP_RAND) +verilator+seed+$(2) \
+	  +case=$(THP_DIR)/wired_$(1).txt
+endef
+$(eval $(call THP_WIRED_TEST,400,93))
+$(eval $(call THP_WIRED_TEST,200,94))
