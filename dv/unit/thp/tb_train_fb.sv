@@ -61,6 +61,7 @@ module tb_train_fb;
       .ffe_out         (ffe_out),
       .fext_tail       (fext_tail),
       .fext_table      (fext_table),
+      .fext_lag4       ('0),
       .swap_mark       (1'b0),
       .swap_class      (2'd0),
       .coef_wr_valid   (1'b0),
@@ -81,6 +82,7 @@ module tb_train_fb;
       .m_decision_data (m_decision_data),
       .slc_error       (slc_error),
       .ovf_slicer      (ovf_slicer),
+      .train_set       (),
       .ovf_train       (ovf_train)
   );
 

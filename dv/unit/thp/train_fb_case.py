@@ -275,11 +275,15 @@ class Case:
                     value = coef(coefs_at(offset // TAPS, c - RD_LAT + 1)[offset % TAPS])
                 e["check"] |= CHECK_READ
                 e["read"] = value & ((1 << COEF_W) - 1)
+            # The FEXT tail of a decision comes one cycle after its y
             valid = int(c in beats)
             if valid:
-                y, tail = stimulus[c]
+                y = stimulus[c][0]
             else:
                 y = [rng.randrange(1 << FFE_OUT_W) for _ in range(PAIRS)]
+            if c - 1 in beats:
+                tail = stimulus[c - 1][1]
+            else:
                 tail = [rng.randrange(1 << TAIL_W) for _ in range(PAIRS)]
             update = updates.get(c)
             if update:
