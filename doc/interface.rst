@@ -657,7 +657,8 @@ in ``T0(n + 8) + 8``, just in time for a product register.
      - ``T0(n - l + 13) + 7``
 
 At 200 MBd the operand waits four cycles before the lag 4 products and five
-before the chain, so both keep the cycles of the table at either rate.
+before the chain, so both keep the cycles of the table at either rate. The
+table holds in every state, TRACK or not.
 
 A FEXT update of lag 4 or later takes ``X_ps[l-2] += d * Δ(o_q(n - l))``
 with P = 15 (one operand LSB of 2^-5 on one live LSB). Lags 2 and 3 take
@@ -1412,7 +1413,9 @@ level tables through the table, which follows its coefficient):
 
 Training feedback tap k of the THP build uses its coefficient in the cycle
 of DFE tap k. FEXT lag 4 and the chain of the THP build use theirs in the
-cycles of `FEXT on the rebuilt partner sequence (THP build)`_.
+cycles of `FEXT on the rebuilt partner sequence (THP build)`_, in every
+state, because the operand is 32 u outside TRACK but comes at the same
+cycle.
 
 With one cycle per beat, for example, an FFE update from decision m lands at
 the end of ``T0(m + 21)`` and is used first by tap k for output
