@@ -301,11 +301,24 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   structure, because sign-error LMS from a cold start gains slowly and the
   filtered error of EQUALIZE and TRACK adapts the cancellers about half as
   fast as the residual of CANCEL. On the long cable at 400 MBd the
-  single-tap `FFE_INIT` leaves about 22 % of the PAM2 decisions wrong when
-  EQUALIZE starts, so the FFE decays and the DFE settles on its own
-  decisions in the model and the twin alike. The reduced-size `model_startup`
-  fails on that case only. An RTL start-up at full size, bit-exact against
-  the model into TRACK, has not been run.
+  PAM2 soft values enter EQUALIZE at 0.62 of their levels with the
+  single-tap `FFE_INIT` of 0.156, so the error sign mostly follows the
+  decision, the first DFE tap runs away negative within about 4,000 beats
+  and the FFE decays, in the model and the twin alike. The reduced-size
+  `model_startup` fails on that case only. A third attempt tried, in the
+  twin and the model, holding the DFE at zero until the FFE opens the eye,
+  smaller or larger FFE steps in the first gears and larger `FFE_INIT`
+  values. The best, `FFE_INIT` 0.25 with `EQUALIZE_LEN` 0x20000, no longer
+  collapses and reaches 48.1 to 48.9 dB of cancellation and an SNR of 24.7
+  to 25.3 dB (twin 24.7 to 25.5 dB) at reduced size, with 17 to 21 % of
+  the decisions wrong, and at full size 34.1 to 35.3 dB with 58 to 64 %
+  wrong. Even the frozen MMSE set of the reduced structure has 9 to 22 % of
+  its PAM16 decisions wrong there (SNR 24.8 to 26.3 dB), because DFE error
+  propagation sets in at that SNR, so the 10 % limit of `model_startup`
+  cannot be met on that case by any set of this structure. Those reset
+  values were not adopted, because they move every start-up by 81,920 beats
+  and do not meet the target either. An RTL start-up at full size,
+  bit-exact against the model into TRACK, has not been run.
 - With the echo set from our own transmit level through 10 dB of front-end
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
