@@ -23,3 +23,15 @@ startup-acceptance:
 	PYTHONPYCACHEPREFIX=$(abspath $(MODEL_BUILD))/pycache nice $(PYTHON) -m dv.model.acceptance --jobs $(ACCEPT_JOBS) \
 	    | tee $(MODEL_BUILD)/startup_acceptance.txt; \
 	    exit $${PIPESTATUS[0]}
+
+# The THP build's start-up, the partner precoding with our set from TRACK.
+# Each case runs the model twice (the second pass with the set the first one
+# froze), so it needs about one and a half times the DFE build's time.
+ACCEPT_THP_JOBS ?= 2
+ACCEPT_THP_ARGS ?=
+.PHONY: startup-acceptance-thp
+startup-acceptance-thp:
+	@mkdir -p $(MODEL_BUILD)
+	PYTHONPYCACHEPREFIX=$(abspath $(MODEL_BUILD))/pycache nice $(PYTHON) -m dv.model.acceptance_thp \
+	    --jobs $(ACCEPT_THP_JOBS) $(ACCEPT_THP_ARGS) | tee $(MODEL_BUILD)/startup_acceptance_thp.txt; \
+	    exit $${PIPESTATUS[0]}
