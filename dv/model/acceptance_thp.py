@@ -220,24 +220,45 @@ def model_job(cable, rate, symbols, ours, prefix):
                 seconds=time.monotonic() - started)
 
 
-def twin_job(cable, rate, symbols, ours):
-    from .bound import cancellation_bound_db
-    from .cable import echo_to_noise_db, generate
+def run_twin(cable, rate, symbols, ours, stop=None):
+    """The same start-up through the float twin, on the schedule the sequencer
+    follows when every check passes, to beat stop or to the end."""
     from .float_thp import ThpTwin
-    from .mmse import solve
 
-    started = time.monotonic()
     settings = reset_settings()
     model, beats, partner = prepare(cable, rate, symbols)
     x, _, line_codes, sent, _ = line_signals(model, symbols, FULL, settings, partner, ours)
+    stop = stop or symbols
     init_entries = [INIT_ENTRY] if rate == 400 else [INIT_ENTRY, RATE_RESTART]
     states, gears = thp_schedule(FULL, settings, EXCHANGE_LEN, beats, INIT_ENTRY)
-    schedule = schedule_function(states, gears)
-    twin = ThpTwin(FULL, settings.step_table(), schedule, filtered=True, master=True)
-    error, _ = twin.run(x, line_codes / 2.0 ** sec("TXDAC_FRAC"), beats, init_entries)
+    twin = ThpTwin(FULL, settings.step_table(), schedule_function(states, gears), filtered=True, master=True)
+    error, _ = twin.run(x[:stop], line_codes[:stop] / 2.0 ** sec("TXDAC_FRAC"), beats[:stop], init_entries)
+    return twin, error, model, beats, sent, states, gears, init_entries
+
+
+def twin_first_pass(cable, rate, symbols):
+    """The twin's own training feedback set, rounded to the codes the partner loads."""
+    started = time.monotonic()
+    starts = phase_starts(FULL, reset_settings(), EXCHANGE_LEN)
+    zero = np.zeros((PAIRS, THP_TAPS), dtype=np.int64)
+    twin = run_twin(cable, rate, symbols, zero, starts["exchange"] + EXCHANGE_WRITES_AT)[0]
+    limit = 1 << (sec("COEF_W") - 1)
+    codes = np.clip(np.round(twin.coefficients.dfe * (1 << sec("FB_COEF_FRAC"))), -limit, limit - 1)
+    return dict(ours=codes.astype(np.int64), seconds=time.monotonic() - started)
+
+
+def twin_job(cable, rate, symbols, ours):
+    from .bound import cancellation_bound_db
+    from .cable import echo_to_noise_db, generate
+    from .mmse import solve
+
+    started = time.monotonic()
+    twin, error, model, beats, sent, states, gears, init_entries = run_twin(cable, rate, symbols, ours)
+    settings = reset_settings()
     track = track_symbol(states, beats)
-    cancel_symbols = canceller_symbols(settings, schedule, beats)
+    cancel_symbols = canceller_symbols(settings, schedule_function(states, gears), beats)
     coefficients = twin.coefficients
+    full = generate(cable, rate)
     # The MMSE bound of an ideal DFE with the same FFE and 24 feedback taps
     return dict(states=states, gears=gears, init_entries=init_entries, cancel_symbols=cancel_symbols,
                 cancel=cancellation_db(model, coefficients.echo, coefficients.next),
@@ -245,9 +266,8 @@ def twin_job(cable, rate, symbols, ours):
                 symbol_errors=symbol_errors(twin.levels, sent, FULL, symbols),
                 track=track, track_errors=track_errors(twin.levels, sent, track),
                 bound=solve(model, build=Build()).pair_snr_db,
-                least_squares=cancellation_bound_db(generate(cable, rate), cancel_symbols, FULL.echo_taps,
-                                                    FULL.next_taps),
-                echo_to_noise=echo_to_noise_db(generate(cable, rate)),
+                least_squares=cancellation_bound_db(full, cancel_symbols, FULL.echo_taps, FULL.next_taps),
+                echo_to_noise=echo_to_noise_db(full),
                 seconds=time.monotonic() - started)
 
 
@@ -289,12 +309,15 @@ def main(argv=None):
     cases = [(cable, rate) for cable in args.cables for rate in args.rates]
     results = {}
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        firsts = {case: pool.submit(first_pass, *case, args.symbols) for case in cases}
+        firsts = {}
+        for case in cases:
+            firsts[("first",) + case] = pool.submit(first_pass, *case, args.symbols)
+            firsts[("twin first",) + case] = pool.submit(twin_first_pass, *case, args.symbols)
         futures = {}
         for case in cases:
-            first = firsts[case].result()
-            results[("first",) + case] = first
+            first = results[("first",) + case] = firsts[("first",) + case].result()
             futures[("model",) + case] = pool.submit(model_job, *case, args.symbols, first["ours"], first["prefix"])
+            first = results[("twin first",) + case] = firsts[("twin first",) + case].result()
             futures[("twin",) + case] = pool.submit(twin_job, *case, args.symbols, first["ours"])
         for key, future in futures.items():
             results[key] = future.result()
@@ -302,7 +325,8 @@ def main(argv=None):
     print(f"THP build start-up from reset at full size ({FULL.echo_taps} echo and {FULL.next_taps} NEXT taps), "
           f"master, {args.symbols} symbols, nothing written but CTRL.MASTER and CTRL.RATE and the exchange "
           f"({EXCHANGE_WRITES_AT} beats into EXCHANGE: the partner set into our shadow precoder, CMD.ARM, "
-          "LINK.PARTNER_ARMED); the partner precodes with our training feedback set from TRACK", file=out)
+          "LINK.PARTNER_ARMED); the partner precodes with our training feedback set from TRACK, the model's set "
+          "for the model and the twin's own set, rounded to Q4.14, for the twin", file=out)
     print("cancellation: echo plus NEXT left by the live coefficients against raw echo power, both from the true "
           "responses; bound: least squares for the structure", file=out)
     print("SNR over the last 4,000 decisions against the MMSE bound of a 24-tap DFE; errors: folded decisions "
@@ -312,10 +336,11 @@ def main(argv=None):
     misses = []
     for cable, rate in cases:
         model, twin = results[("model", cable, rate)], results[("twin", cable, rate)]
-        ours = results[("first", cable, rate)]["ours"]
+        ours, twins = results[("first", cable, rate)]["ours"], results[("twin first", cable, rate)]["ours"]
         print(f"{cable} {rate} MBd: raw echo {twin['echo_to_noise']:.1f} dB above the ADC noise, cancellers adapt "
-              f"in {twin['cancel_symbols']} symbols; training feedback tap 1 (Q4.14) "
-              + " ".join(str(int(ours[p, 0])) for p in range(PAIRS)), file=out)
+              f"in {twin['cancel_symbols']} symbols; training feedback tap 1 (Q4.14) of the model "
+              + " ".join(str(int(ours[p, 0])) for p in range(PAIRS)) + " and of the twin "
+              + " ".join(str(int(twins[p, 0])) for p in range(PAIRS)), file=out)
         for p in range(PAIRS):
             print(f"{cable:6s} {rate:4d} {p:4d} | {figure(model['cancel'][p])} {figure(twin['cancel'][p])} "
                   f"{figure(twin['least_squares'][p])} | {figure(model['snr'][p])} "
