@@ -25,8 +25,8 @@ startup-acceptance:
 	    exit $${PIPESTATUS[0]}
 
 # The THP build's start-up, the partner precoding with our set from TRACK.
-# Each case runs the model twice (the second pass with the set the first one
-# froze), so it needs about one and a half times the DFE build's time.
+# Each case runs the model and the twin twice, the second pass with the set
+# the first one froze.
 ACCEPT_THP_JOBS ?= 2
 ACCEPT_THP_ARGS ?=
 .PHONY: startup-acceptance-thp
