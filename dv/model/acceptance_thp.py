@@ -182,7 +182,7 @@ def prepare(cable, rate, symbols):
 
 
 def first_pass(cable, rate, symbols):
-    """The start-up through the model to the start of EXCHANGE, for the set the partner loads."""
+    """The start-up through the model into EXCHANGE, for the set the partner loads."""
     started = time.monotonic()
     settings = reset_settings()
     model, beats, partner = prepare(cable, rate, symbols)
