@@ -153,6 +153,7 @@ testbench builds, which it took over from an interrupted run.
 | `make synth-top [BUILD_KIND=dfe\|thp]` | the same for the whole block at the place-and-route sizes of `syn/pnr.mk`, into `build/synth/sec_top_<kind>/` |
 | `make formal` | every task of every `dv/formal/*.sby`; an unfinished or undecided proof fails |
 | `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
+| `make startup-acceptance-thp` | the THP build's start-up acceptance at full size from reset values, master, the partner precoding with our set from TRACK, through the model and its float twin in two passes per case, failing on any miss; outside CI, about 40 minutes for the six cases with two processes |
 | `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy proof |
 | `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` and `pnr-gate-top` |
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
@@ -211,6 +212,8 @@ specification.
 | The same start-ups: slicer SNR (model / twin / MMSE bound) | short 36.5 to 37.3 / 36.6 to 37.4 / 37.3 to 38.2 dB; mid 32.8 to 35.2 / 32.8 to 35.2 / 33.8 to 36.0 dB; long 200 MBd 30.8 to 31.7 / 30.9 to 31.7 / 31.7 to 32.5 dB, no symbol errors in the last 4,000 decisions; long 400 MBd 0.46 to 0.94 of the decisions wrong in the model and the twin | `make test` (`model_startup`, failing on long 400 MBd) |
 | Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair (model / twin / least-squares bound) | short 40.2 to 41.1 / 40.6 to 41.9 / 49.6 to 50.4 dB at 400 MBd and 39.5 to 40.5 / 40.6 to 41.6 / 49.3 to 50.0 at 200; mid 42.4 to 43.9 / 44.0 to 45.2 / 53.8 to 54.5 and 42.3 to 43.3 / 43.2 to 44.2 / 52.7 to 53.5; long 200 MBd 43.9 to 45.5 / 44.9 to 45.7 / 55.1 to 55.9; long 400 MBd 24.4 to 26.2 with the eye never opened (target 45 dB) | `make startup-acceptance` (failing) |
 | The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 36.1 to 37.0 / 36.1 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 32.5 to 34.8 / 32.6 to 35.0 / 33.7 to 36.0 dB, 1 to 33 errors; long 200 MBd 30.6 to 31.3 / 30.6 to 31.4 / 31.7 to 32.4 dB, 219 to 694 errors; every case in TRACK at symbol 180,744 | `make startup-acceptance` (failing) |
+| THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair (model / twin / least-squares bound) | short 40.1 to 40.6 / 40.7 to 41.5 / 49.5 to 50.3 dB at 400 MBd and 39.3 to 40.9 / 40.4 to 41.5 / 49.1 to 49.9 at 200; mid 42.3 to 43.5 / 44.0 to 45.6 / 53.7 to 54.4 and 42.4 to 43.2 / 43.1 to 43.8 / 52.6 to 53.4; long 200 MBd 43.9 to 45.3 / 44.5 to 45.2 / 55.0 to 55.8; long 400 MBd 24.1 to 25.6 with the eye never opened (target 45 dB) | `make startup-acceptance-thp` (failing) |
+| The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry | short 36.2 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB at 400 MBd, 0 to 2 errors, and 36.4 to 36.8 / 36.6 to 37.0 / 37.9 to 38.1 at 200, 0 to 3; mid 32.5 to 33.4 / 32.6 to 33.5 / 33.7 to 34.6, 9 to 34, and 34.0 to 34.9 / 34.1 to 34.8 / 35.2 to 36.0, 3 to 6; long 200 MBd 30.5 to 31.4 / 30.7 to 31.5 / 31.7 to 32.4, 90 to 323; every case in TRACK at symbol 188,936 | `make startup-acceptance-thp` (failing) |
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 beats after lock | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
@@ -332,8 +335,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `top_link_long_200`), and at 200 MBd the slave also loses lock 4,283 beats
   into TRACK. The THP build's linked ports fail the same way on the long
   cable (`top_link_thp_long_400`, `top_link_thp_long_200`). The full-size
-  `top_link_mid_400_full`, which runs outside `make test`, has not been run
-  to the end.
+  `top_link_mid_400_full`, which runs outside `make test`, reaches TRACK on
+  both ports at beat 180,745 with both traces exact against the model, but
+  the slave's `phase_code` runs away 662 cycles into TRACK (-232 codes,
+  about 0.35 codes per cycle) while its lock stays claimed.
 - Two linked THP ports in which one side arms late, or which retrain while a
   precoder swap is armed, restart together at one symbol with every armed
   flag cleared, as specified, but in the second start-up the slave's
