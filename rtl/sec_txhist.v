@@ -13,9 +13,11 @@ module sec_txhist #(
     parameter ECHO_TAPS  = `SEC_ECHO_TAPS,
     parameter NEXT_TAPS  = `SEC_NEXT_TAPS,
     parameter SYM_W      = `SEC_LEVEL_W,
-    // A layout of this unit on its own may keep fewer alignment bits, which
-    // shortens the history, and fewer precoder taps.
+    // A layout of this unit on its own may keep fewer alignment and lag bits,
+    // which shortens the history and the regressor windows, and fewer precoder
+    // taps. The bits above them must then be zero.
     parameter ALIGN_BITS = `SEC_ALIGN_W,
+    parameter LAG_BITS   = 6,
     /* verilator lint_off UNUSEDPARAM */
     parameter THP_TAPS   = `SEC_THP_TAPS
     /* verilator lint_on UNUSEDPARAM */
@@ -67,12 +69,11 @@ module sec_txhist #(
   localparam ALIGN_W = `SEC_ALIGN_W;
   localparam GROUPS = `SEC_UPDATE_GROUPS;
   localparam GROUP_W = 3;
-  localparam LAG_W = 6;
   localparam ECHO_GROUP = ECHO_TAPS / GROUPS;
   localparam NEXT_GROUP = NEXT_TAPS / GROUPS;
   localparam TAPS_MAX = (ECHO_TAPS > NEXT_TAPS) ? ECHO_TAPS : NEXT_TAPS;
   localparam ALIGN_MAX = (1 << ALIGN_BITS) - 1;
-  localparam LAG_MAX = (1 << LAG_W) - 1;
+  localparam LAG_MAX = (1 << LAG_BITS) - 1;
 
   // Read depths
   // The history takes the beat straight from the port. In the cycle that
@@ -303,7 +304,8 @@ module sec_txhist #(
     for (p = 0; p < PAIRS; p = p + 1) begin
       window_base[p*BASE_W+:BASE_W] =
           {{(BASE_W - ALIGN_BITS) {1'b0}}, cfg_align[p*ALIGN_W+:ALIGN_BITS]} + current_depth +
-          {{(BASE_W - LAG_W) {1'b0}}, rgr_lag} + {{(BASE_W - GROUP_W) {1'b0}}, rgr_group};
+          {{(BASE_W - LAG_BITS) {1'b0}}, rgr_lag[LAG_BITS-1:0]} +
+          {{(BASE_W - GROUP_W) {1'b0}}, rgr_group};
     end
   end
 

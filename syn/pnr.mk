@@ -22,12 +22,13 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # count. sec_adapt builds the updates of two victim pairs (VICTIMS) and
 # sec_train the monitors of three pairs (MONITORS), each with every loop and
 # pipeline stage of the full block. The THP sec_txhist runs at the THP symbol
-# width with two precoder taps (THP_TAPS) and one alignment bit (ALIGN_BITS),
-# and is still over the limit because its regressor windows span every rgr_lag
-# value, so its run stops after synthesis and fails.
+# width with two precoder taps (THP_TAPS), one alignment bit (ALIGN_BITS) and
+# lags 0 to 15 (LAG_BITS), which keeps its read pipeline but shortens the
+# history and the regressor windows. With all six lag bits it synthesizes to
+# 54,512 cells and with five to 38,533.
 PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane sec_csr \
-             sec_cancel_chain sec_thp sec_fext_victim sec_ffe_pair sec_txhist sec_train \
-             sec_adapt sec_txhist_thp
+             sec_cancel_chain sec_thp sec_fext_victim sec_txhist_thp sec_ffe_pair sec_txhist \
+             sec_train sec_adapt
 
 PNR_MODULE_sec_txhist_thp := sec_txhist
 
@@ -43,4 +44,5 @@ PNR_SET_sec_ffe_pair     := TAPS=10 PRE=8
 PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8
 PNR_SET_sec_train        := ECHO_TAPS=16 MONITORS=3
 PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=2
-PNR_SET_sec_txhist_thp   := THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1
+PNR_SET_sec_txhist_thp   := THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 \
+                            LAG_BITS=4

@@ -3,7 +3,9 @@
 `include "sec_defs.vh"
 
 module sec_txhist_chk #(
-    parameter int THP = 0
+    parameter int THP        = 0,
+    parameter int ALIGN_BITS = `SEC_ALIGN_W,
+    parameter int LAG_BITS   = 6
 ) (
     input logic                               clk,
     input logic                               reset,
@@ -13,7 +15,9 @@ module sec_txhist_chk #(
     input logic                               m_txdac_valid,
     input logic [`SEC_PAIRS*`SEC_TXDAC_W-1:0] m_txdac_data,
     input logic                               txh_valid,
-    input logic [            `SEC_COEF_W-1:0] coef_rd_data
+    input logic [            `SEC_COEF_W-1:0] coef_rd_data,
+    input logic [`SEC_PAIRS*`SEC_ALIGN_W-1:0] cfg_align,
+    input logic [                        5:0] rgr_lag
 );
 
   localparam int LATENCY = `SEC_TXDAC_LAT;
@@ -76,6 +80,20 @@ module sec_txhist_chk #(
       beat, 3
   ));
 
+  // Reduced alignment and lag span
+  if (LAG_BITS < 6) begin : g_lag_span
+    a_lag_served :
+    assert property (@(posedge clk) disable iff (reset) rgr_lag[5:LAG_BITS] == '0);
+  end
+
+  if (ALIGN_BITS < `SEC_ALIGN_W) begin : g_align_span
+    for (genvar pair = 0; pair < `SEC_PAIRS; pair++) begin : g_pair
+      a_align_served :
+      assert property (@(posedge clk) disable iff (reset)
+          cfg_align[pair*`SEC_ALIGN_W+ALIGN_BITS+:`SEC_ALIGN_W-ALIGN_BITS] == '0);
+    end
+  end
+
   // The plain build has no precoder window and sends an odd level or zero
   if (THP == 0) begin : g_plain
     a_coef_read_zero :
@@ -93,7 +111,9 @@ module sec_txhist_chk #(
 endmodule
 
 bind sec_txhist sec_txhist_chk #(
-    .THP(THP)
+    .THP       (THP),
+    .ALIGN_BITS(ALIGN_BITS),
+    .LAG_BITS  (LAG_BITS)
 ) u_txhist_chk (
     .clk          (clk),
     .reset        (reset),
@@ -103,5 +123,7 @@ bind sec_txhist sec_txhist_chk #(
     .m_txdac_valid(m_txdac_valid),
     .m_txdac_data (m_txdac_data),
     .txh_valid    (txh_valid),
-    .coef_rd_data (coef_rd_data)
+    .coef_rd_data (coef_rd_data),
+    .cfg_align    (cfg_align),
+    .rgr_lag      (rgr_lag)
 );

@@ -4,8 +4,10 @@
 `include "sec_defs.vh"
 
 module tb_sec_txhist #(
-    parameter int ECHO_TAPS = `SEC_ECHO_TAPS,
-    parameter int NEXT_TAPS = `SEC_NEXT_TAPS
+    parameter int ECHO_TAPS  = `SEC_ECHO_TAPS,
+    parameter int NEXT_TAPS  = `SEC_NEXT_TAPS,
+    parameter int ALIGN_BITS = `SEC_ALIGN_W,
+    parameter int LAG_BITS   = 6
 );
 
   localparam int PAIRS = `SEC_PAIRS;
@@ -19,6 +21,8 @@ module tb_sec_txhist #(
   localparam int NEXT_GROUP = NEXT_TAPS / GROUPS;
   localparam int LATENCY = `SEC_TXDAC_LAT;
   localparam int LEAD = `SEC_CANCEL_IN_LEAD;
+  localparam int ALIGN_MAX = (1 << ALIGN_BITS) - 1;
+  localparam int LAG_MAX = (1 << LAG_BITS) - 1;
   localparam int MAX_BEATS = 1 << 16;
   localparam int MAX_CYCLES = 1 << 17;
   localparam int WATCHDOG = 120000;
@@ -44,10 +48,12 @@ module tb_sec_txhist #(
   always #1.25 clk = ~clk;
 
   sec_txhist #(
-      .THP      (0),
-      .ECHO_TAPS(ECHO_TAPS),
-      .NEXT_TAPS(NEXT_TAPS),
-      .SYM_W    (SYM_W)
+      .THP       (0),
+      .ECHO_TAPS (ECHO_TAPS),
+      .NEXT_TAPS (NEXT_TAPS),
+      .SYM_W     (SYM_W),
+      .ALIGN_BITS(ALIGN_BITS),
+      .LAG_BITS  (LAG_BITS)
   ) dut (
       .clk          (clk),
       .reset        (reset),
@@ -318,8 +324,8 @@ module tb_sec_txhist #(
         0, 4
     ))
       0: rgr_lag = 6'd0;
-      1: rgr_lag = 6'd63;
-      default: rgr_lag = 6'(pick(0, 63));
+      1: rgr_lag = 6'(LAG_MAX);
+      default: rgr_lag = 6'(pick(0, LAG_MAX));
     endcase
   endtask
 
@@ -352,8 +358,8 @@ module tb_sec_txhist #(
           0, 4
       ))
         0: align[p] = 0;
-        1: align[p] = (1 << ALIGN_W) - 1;
-        default: align[p] = pick(0, (1 << ALIGN_W) - 1);
+        1: align[p] = ALIGN_MAX;
+        default: align[p] = pick(0, ALIGN_MAX);
       endcase
       cfg_align[p*ALIGN_W+:ALIGN_W] = ALIGN_W'(align[p]);
     end

@@ -19,7 +19,6 @@ LEAD = sec("CANCEL_IN_LEAD")
 SWAP_RX, SWAP_TX, SWAP_BOTH = 1, 2, 3
 RESET_CYCLES = 4
 TRAFFIC_SCALE = 3
-LAG_MAX = 63
 
 CHECK_DAC_VALID, CHECK_DAC, CHECK_TXH_VALID, CHECK_TXH, CHECK_RGR, CHECK_READ = 1, 2, 4, 8, 16, 32
 
@@ -41,13 +40,17 @@ def hexfield(values, width):
 
 class Case:
 
-    def __init__(self, name, echo_taps, next_taps, seed):
+    def __init__(self, name, echo_taps, next_taps, seed, align_bits=ALIGN_W, lag_bits=6):
         self.rate, self.scale = CASES[name]
         self.step = 2 if self.rate else 1
         self.echo_group = echo_taps // GROUPS
         self.next_group = next_taps // GROUPS
         self.rng = random.Random(seed)
-        self.align = [self.rng.choice([0, 63, self.rng.randrange(64)]) for _ in range(PAIRS)]
+        align_max = (1 << align_bits) - 1
+        self.lag_max = (1 << lag_bits) - 1
+        self.align = [
+            self.rng.choice([0, align_max, self.rng.randrange(align_max + 1)]) for _ in range(PAIRS)
+        ]
         self.resets = set(range(RESET_CYCLES))
         self.marks = {}
         self.inits = set()
@@ -248,7 +251,7 @@ class Case:
                 write[1] if write else rng.randrange(1 << COEF_W),
                 write[2] if write else rng.randrange(8), int(read is not None),
                 read[0] if read else rng.randrange(2), read[1] if read else rng.randrange(1 << 12),
-                rng.randrange(GROUPS), rng.choice([0, LAG_MAX, rng.randrange(LAG_MAX + 1)]),
+                rng.randrange(GROUPS), rng.choice([0, self.lag_max, rng.randrange(self.lag_max + 1)]),
             ])
 
         self.expect_outputs(segments, stimulus, expect)
@@ -379,10 +382,15 @@ def main():
     parser.add_argument("--case", required=True, choices=sorted(CASES))
     parser.add_argument("--echo-taps", type=int, default=sec("ECHO_TAPS"))
     parser.add_argument("--next-taps", type=int, default=sec("NEXT_TAPS"))
+    parser.add_argument("--align-bits", type=int, default=ALIGN_W,
+                        help="alignment bits the history keeps; the rest stay zero")
+    parser.add_argument("--lag-bits", type=int, default=6,
+                        help="regressor lag bits the history serves; the rest stay zero")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    case = Case(args.case, args.echo_taps, args.next_taps, args.seed)
+    case = Case(args.case, args.echo_taps, args.next_taps, args.seed, args.align_bits,
+                args.lag_bits)
     case.plan()
     case.write(args.out)
     print(f"{args.case}: {case.end_cycle} cycles, {case.known_words} known words, "

@@ -7,6 +7,8 @@ module tb_precoder;
 
   parameter ECHO_TAPS = 64;
   parameter NEXT_TAPS = 32;
+  parameter ALIGN_BITS = `SEC_ALIGN_W;
+  parameter LAG_BITS = 6;
   parameter MAX_CYCLES = 20000;
 
   localparam PAIRS = `SEC_PAIRS;
@@ -57,10 +59,12 @@ module tb_precoder;
   wire [          RGR_NEXT_W-1:0] rgr_next;
 
   sec_txhist #(
-      .THP      (1),
-      .ECHO_TAPS(ECHO_TAPS),
-      .NEXT_TAPS(NEXT_TAPS),
-      .SYM_W    (SYM_W)
+      .THP       (1),
+      .ECHO_TAPS (ECHO_TAPS),
+      .NEXT_TAPS (NEXT_TAPS),
+      .SYM_W     (SYM_W),
+      .ALIGN_BITS(ALIGN_BITS),
+      .LAG_BITS  (LAG_BITS)
   ) dut (
       .clk          (clk),
       .reset        (reset),

@@ -9,7 +9,8 @@ THP_RAND    := +verilator+rand+reset+2
 THP_REBUILD_RTL := rtl/sec_fext_rebuild.v rtl/sec_thp_csa.v rtl/checkers/sec_fext_rebuild_chk.sv
 THP_PRECODER_CASES := random_400 random_200 peak_400 peak_200
 
-TESTS += thp_lint thp_ref $(addprefix thp_precoder_,$(THP_PRECODER_CASES)) thp_precoder_full_400
+TESTS += thp_lint thp_ref $(addprefix thp_precoder_,$(THP_PRECODER_CASES)) thp_precoder_full_400 \
+         thp_precoder_layout_400 thp_precoder_layout_200
 
 .PHONY: test-thp_lint
 test-thp_lint:
@@ -41,6 +42,14 @@ $(THP_DIR)/precoder_full/Vtb_precoder: dv/unit/thp/tb_precoder.sv $(THP_TX_RTL) 
 	  -GECHO_TAPS=320 -GNEXT_TAPS=128 -Mdir $(THP_DIR)/precoder_full dv/unit/thp/tb_precoder.sv \
 	  $(THP_TX_RTL)
 
+# The sizes of the THP layout run, with the full precoder because the
+# reference precodes with every tap
+$(THP_DIR)/precoder_layout/Vtb_precoder: dv/unit/thp/tb_precoder.sv $(THP_TX_RTL) rtl/sec_defs.vh
+	@mkdir -p $(THP_DIR)
+	flock $(THP_DIR)/.lock_precoder_layout $(VERILATOR) $(THP_VFLAGS) --top-module tb_precoder \
+	  -GECHO_TAPS=16 -GNEXT_TAPS=8 -GALIGN_BITS=1 -GLAG_BITS=4 -Mdir $(THP_DIR)/precoder_layout \
+	  dv/unit/thp/tb_precoder.sv $(THP_TX_RTL)
+
 # One case per test, each with its own fixed seed
 define THP_PRECODER_TEST
 .PHONY: test-thp_precoder_$(1)
@@ -61,6 +70,17 @@ test-thp_precoder_full_400: $(THP_DIR)/precoder_full/Vtb_precoder $(THP_PY)
 	  --out $(abspath $(THP_DIR))/precoder_full_400.txt
 	$(THP_DIR)/precoder_full/Vtb_precoder $(THP_RAND) +verilator+seed+55 \
 	  +case=$(THP_DIR)/precoder_full_400.txt
+
+define THP_PRECODER_LAYOUT_TEST
+.PHONY: test-thp_precoder_layout_$(1)
+test-thp_precoder_layout_$(1): $(THP_DIR)/precoder_layout/Vtb_precoder $(THP_PY)
+	cd dv/unit/thp && $(PYTHON) precoder_case.py --case random_$(1) --seed $(2) --echo-taps 16 \
+	  --next-taps 8 --align-bits 1 --lag-bits 4 --out $(abspath $(THP_DIR))/precoder_layout_$(1).txt
+	$(THP_DIR)/precoder_layout/Vtb_precoder $(THP_RAND) +verilator+seed+$(2) \
+	  +case=$(THP_DIR)/precoder_layout_$(1).txt
+endef
+$(eval $(call THP_PRECODER_LAYOUT_TEST,400,56))
+$(eval $(call THP_PRECODER_LAYOUT_TEST,200,57))
 
 # The precoder from an unknown power-up state, in Icarus because Verilator has
 # no unknown values
