@@ -37,7 +37,10 @@ Unit tests
    * - sec_ingress, sec_txhist
      - trim, rounding, saturation and clip; bulk delay with skew at both
        rates; cadence errors; latency; canceller symbol alignment, quiet,
-       ``m_txdac`` latency, regressor reads
+       ``m_txdac`` latency, regressor reads; the history at the sizes of its
+       THP layout (one alignment bit, lags 0 to 15) in both builds
+       (``front_txhist_layout``, ``thp_precoder_layout_400``,
+       ``thp_precoder_layout_200``)
      - in place
    * - sec_cancel_chain
      - exact chain output and latency at both rates, coefficient read-back
