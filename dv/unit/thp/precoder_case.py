@@ -251,7 +251,8 @@ class Case:
                 write[1] if write else rng.randrange(1 << COEF_W),
                 write[2] if write else rng.randrange(8), int(read is not None),
                 read[0] if read else rng.randrange(2), read[1] if read else rng.randrange(1 << 12),
-                rng.randrange(GROUPS), rng.choice([0, self.lag_max, rng.randrange(self.lag_max + 1)]),
+                rng.randrange(GROUPS),
+                rng.choice([0, self.lag_max, rng.randrange(self.lag_max + 1)]),
             ])
 
         self.expect_outputs(segments, stimulus, expect)
