@@ -18,14 +18,15 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # above. sec_slicer_lane is one pair of the slicer with the DFE tap 1 loop,
 # sec_ffe_pair one pair of the FFE (the 8 precursors, the main tap and one
 # postcursor, because 12 taps synthesize to 41,295 cells) and
-# sec_fext_victim the FEXT paths into one pair. The precoder keeps its tap 1 loop and carry-save tail at any tap
-# count. sec_adapt builds the updates of two victim pairs (VICTIMS) and
+# sec_fext_victim the FEXT paths into one pair. The precoder keeps its tap 1
+# loop and carry-save tail at any tap count. sec_adapt builds the updates of two victim pairs (VICTIMS) and
 # sec_train the monitors of three pairs (MONITORS), each with every loop and
-# pipeline stage of the full block. The THP sec_txhist runs at the THP symbol
-# width with two precoder taps (THP_TAPS), one alignment bit (ALIGN_BITS) and
-# lags 0 to 15 (LAG_BITS), which keeps its read pipeline but shortens the
-# history and the regressor windows. With all six lag bits it synthesizes to
-# 54,512 cells and with five to 38,533.
+# pipeline stage of the full block. Both sec_txhist runs serve lags 0 to 15
+# (LAG_BITS), which keeps the read pipeline but shortens the history and the
+# regressor windows. The THP run also takes the THP symbol width with two
+# precoder taps (THP_TAPS) and one alignment bit (ALIGN_BITS). With all six
+# lag bits the THP run synthesizes to 54,512 cells and with five to 38,533,
+# and the DFE run to 39,925 cells, whose router needed 11 GB.
 PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane sec_csr \
              sec_cancel_chain sec_thp sec_fext_victim sec_txhist_thp sec_ffe_pair sec_txhist \
              sec_train sec_adapt
@@ -41,7 +42,7 @@ PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
 PNR_SET_sec_thp          := TAPS=4
 PNR_SET_sec_fext_victim  := TAPS=6
 PNR_SET_sec_ffe_pair     := TAPS=10 PRE=8
-PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8
+PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4
 PNR_SET_sec_train        := ECHO_TAPS=16 MONITORS=3
 PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=2
 PNR_SET_sec_txhist_thp   := THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 \
