@@ -19,9 +19,9 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # sec_ffe_pair one pair of the FFE (the 8 precursors, the main tap and one
 # postcursor, because 12 taps synthesize to 41,295 cells) and
 # sec_fext_victim the FEXT paths into one pair. The precoder keeps its tap 1
-# loop and carry-save tail at any tap count. sec_adapt builds the updates of two victim pairs (VICTIMS) and
-# sec_train the monitors of three pairs (MONITORS), each with every loop and
-# pipeline stage of the full block. Both sec_txhist runs serve lags 0 to 15
+# loop and carry-save tail at any tap count. sec_adapt builds the updates of
+# two victim pairs (VICTIMS) and sec_train the monitors of three pairs
+# (MONITORS), each with every loop and pipeline stage of the full block. Both sec_txhist runs serve lags 0 to 15
 # (LAG_BITS), which keeps the read pipeline but shortens the history and the
 # regressor windows. The THP run also takes the THP symbol width with two
 # precoder taps (THP_TAPS) and one alignment bit (ALIGN_BITS). With all six
