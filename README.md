@@ -232,21 +232,22 @@ specification.
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size (DFE build), worst setup slack | +140.6 ps, 210,701 cells, 26,251 um2 | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
-| sec_adapt at full size, worst setup slack | +673.8 ps, 290,400 cells, 34,720 um2 | `make synth UNIT=sec_adapt` |
-| sec_train (DFE build), worst setup slack | +313.5 ps, 40,507 cells, 4,708 um2 | `make synth UNIT=sec_train` |
-| sec_timing, worst setup slack | +897.1 ps, 8,845 cells, 1,072 um2 | `make synth UNIT=sec_timing` |
-| sec_diag, worst setup slack | +1,509.6 ps, 39,422 cells | `make synth UNIT=sec_diag` |
+| sec_adapt at full size, worst setup slack | +631.4 ps, 284,995 cells, 34,083.1 um2 | `make synth UNIT=sec_adapt` |
+| sec_train (DFE build), worst setup slack | +303.0 ps, 41,182 cells, 4,763.4 um2 | `make synth UNIT=sec_train` |
+| sec_timing, worst setup slack | +892.8 ps, 8,825 cells, 1,069.6 um2 | `make synth UNIT=sec_timing` |
+| sec_diag, worst setup slack | +1,524.2 ps, 43,254 cells, 5,694.4 um2 | `make synth UNIT=sec_diag` |
 | sec_thp (precoder) at full size, worst setup slack | +480.4 ps, 145,325 cells, 17,615 um2 | `make synth UNIT=sec_thp` |
-| sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +43.9 ps, 105,096 cells | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
-| sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +875.8 ps, 24,542 cells, 2,868 um2 (before the dither +889.4 ps, 21,771 cells, 2,565 um2) | `make synth UNIT=sec_adapt_group` |
-| sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +347.0 ps, 45,221 cells, 5,735 um2 | `make synth UNIT=sec_slicer_bank` |
+| sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +142.0 ps, 106,871 cells, 13,567.9 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
+| sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +905.8 ps, 24,640 cells, 2,856.7 um2 | `make synth UNIT=sec_adapt_group` |
+| sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
 | sec_csr (DFE build), worst setup slack | +1,068.1 ps, 15,687 cells, 2,134.5 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (two victim pairs adapted), worst setup slack | +1,013.5 ps, 35,414 cells, 4,413.2 um2 | `make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set FEXT_TAPS=6 -set FFE_TAPS=12 -set FFE_PRE=8 -set DFE_TAPS=8 -set VICTIMS=2"` |
 | sec_train at its layout sizes (three pair monitors), worst setup slack | +350.2 ps, 31,397 cells, 3,648.3 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
-| sec_txhist, THP build, at its smallest layout sizes (two precoder taps, one alignment bit), worst setup slack | +877.8 ps, 54,512 cells, 6,356.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1"` |
-| sec_ingress, worst setup slack | +1,049.8 ps, 11,852 cells | `make synth UNIT=sec_ingress` |
-| sec_txhist at full size, worst setup slack | +1,163.9 ps, 106,106 cells (DFE build) | `make synth UNIT=sec_txhist` |
-| sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
+| sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +894.7 ps, 30,635 cells, 3,677.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
+| sec_txhist, DFE build, at its layout sizes (lags 0 to 15), worst setup slack | +1,229.2 ps, 30,081 cells | `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set LAG_BITS=4"` |
+| sec_ingress, worst setup slack | +1,073.0 ps, 11,919 cells, 1,548.4 um2 | `make synth UNIT=sec_ingress` |
+| sec_txhist at full size, worst setup slack | +1,146.0 ps, 104,739 cells, 12,309.2 um2 (DFE build) | `make synth UNIT=sec_txhist` |
+| sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | Whole block, THP build, place-and-route sizes, worst setup slack, measured before this release's changes | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
 | Whole block, DFE build, place-and-route sizes, worst setup slack, measured before this release's changes | +345.3 ps, 656,195 cells, 83,674 um2 (`MSE_CFG.LEAK` register to a monitor average) | `make synth-top` |
@@ -262,7 +263,7 @@ net routed and no router DRC violation.
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
 | sec_diag (`ECHO_TAPS=16`) | 5,804 | 858 | 52 % | +1,289.9 / +1,690.8 ps | +14.0 / +35.4 ps |
-| sec_timing | 8,631 | 1,057 | 51 % | +700.2 / +1,420.5 ps | +21.3 / +33.1 ps |
+| sec_timing | 8,825 | 1,080 | 51 % | +791.7 / +1,474.9 ps | +22.4 / +32.9 ps |
 | sec_slicer_modulo | 11,141 | 1,256 | 55 % | +277.3 / +1,188.7 ps | +61.6 / +35.9 ps |
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
@@ -270,9 +271,9 @@ net routed and no router DRC violation.
 | sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,949 | 2,881 | 51 % | +441.5 / +1,256.5 ps | +21.4 / +32.7 ps |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
 
-The sec_timing and sec_slicer_modulo layouts ran before this release's
-changes to those two modules (the lock rule, and PAM2 decisions without a fold
-beside the training feedback filter) and have not been rerun. sec_diag,
+The sec_slicer_modulo layout ran before this release's changes to that
+module (PAM2 decisions without a fold beside the training feedback filter,
+and the FEXT terms of the rebuilt partner sequence) and has not been rerun. sec_diag,
 sec_ingress, sec_slicer_lane and sec_cancel_chain have not changed since their
 layouts.
 
