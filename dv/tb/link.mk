@@ -13,7 +13,8 @@ TOP_TESTS_LINK += top_link_mid_400_full
 # precoder set to the other
 TOP_TESTS_LINK_THP := top_link_thp top_link_thp_mid_200 top_link_thp_short_400 \
                       top_link_thp_short_200 top_link_thp_long_400 top_link_thp_long_200 \
-                      top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed
+                      top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed \
+                      top_link_thp_early
 TESTS += $(TOP_TESTS_LINK_THP)
 
 LINK_OUT     := $(BUILD)/link

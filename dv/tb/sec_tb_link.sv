@@ -598,6 +598,13 @@ module sec_tb_link #(
   logic [3:0] track_pairs = 4'hf;
   logic [31:0] slave_ffe_hold;
 
+  // How late the slave starts to sample the far end, in codes
+  // (+slave_offset=<codes>). The restart tests' second start-up begins 33
+  // codes earlier than their first, because a slave keeps its phase through
+  // INIT, and top_link_thp_early starts its only start-up there.
+  int slave_offset = 10;
+  localparam int EARLY_OFFSET = 10 - 33;
+
   // FFE_HOLD from the mean of the slave's own first precursor taps, so the
   // loop starts from the FFE that EQUALIZE left
   task automatic slave_hold_from_live();
@@ -616,6 +623,7 @@ module sec_tb_link #(
   task automatic link_start(string name, string cable, int rate, int slave_offset, int ppm,
                             int startups);
     string trace_name = name;
+    logic [31:0] timing_cfg;
     line_rate = rate;
     half_rate = (rate == 200);
     max_cycles = 8 * (startups * startup_beats() + TRACK_BEATS);
@@ -638,6 +646,9 @@ module sec_tb_link #(
       port_setup(MASTER);
       port_setup(SLAVE);
     join
+    // +slave_timing_cfg=<hex> replaces the slave's loop gains and pairs
+    if ($value$plusargs("slave_timing_cfg=%h", timing_cfg))
+      mm_write(SLAVE, `SEC_REG_TIMING_CFG, timing_cfg);
     @(posedge clk);
     stream_on <= 1'b1;
 
@@ -921,7 +932,7 @@ module sec_tb_link #(
 
   // From reset to TRACK with the sets exchanged on time
   task automatic test_link_thp(string name, string cable, int rate);
-    link_start(name, cable, rate, 10, 0, 1);
+    link_start(name, cable, rate, slave_offset, 0, 1);
     // At 200 MBd the CTRL.RATE write restarts each port out of its first
     // INIT with one retrain_req, which is not the exchange under test
     repeat (4) @(posedge clk);
@@ -1054,12 +1065,17 @@ module sec_tb_link #(
     hold_from_live = $test$plusargs("hold_from_live");
     void'($value$plusargs("phase_beats=%d", phase_beats));
     void'($value$plusargs("track_pairs=%h", track_pairs));
+    void'($value$plusargs("slave_offset=%d", slave_offset));
     plain_setup = !$test$plusargs("tuned_setup");
     if (name.substr(0, 11) == "top_link_thp" && THP == 0) $fatal(1, "%s needs the THP build", name);
     case (name)
       "top_link_thp_late_arm": test_link_thp_late_arm(name);
       "top_link_thp_retrain_armed": test_link_thp_armed_restart(name, 1'b0);
       "top_link_thp_rate_armed": test_link_thp_armed_restart(name, 1'b1);
+      "top_link_thp_early": begin
+        slave_offset = EARLY_OFFSET;
+        test_link_thp(name, "mid", 400);
+      end
       default: begin
         string cable, rest;
         int rate, ppm;
@@ -1087,7 +1103,7 @@ module sec_tb_link #(
         if (!thp_test && THP != 0) $fatal(1, "%s needs the DFE build", name);
         void'($value$plusargs("ppm=%d", ppm));
         if (thp_test) test_link_thp(name, cable, rate);
-        else test_link(name, cable, rate, 10, ppm);
+        else test_link(name, cable, rate, slave_offset, ppm);
       end
     endcase
   end
