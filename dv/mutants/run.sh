@@ -62,18 +62,21 @@ fi
 
 # Baseline
 # Each test must pass on the unchanged tree, or a kill would mean nothing.
+# The baselines share one copy and run in the queue beside the rows, and a
+# row whose test fails its baseline is counted as an error in the tally.
 rm -rf "$out"
 mkdir -p "$out/results"
 copy_tree "$out/base"
 tested=$(rows | awk -F'\t' '$8 == "active" || $8 == "waived" { print $7 }' | sort -u)
-for test_name in $tested; do
+
+run_baseline() {
+    local test_name=$1
     if run_test "$out/base" "$test_name" "$out/base-$test_name.log"; then
-        echo "baseline $test_name passes"
+        echo "passed" >"$out/baseline-$test_name"
     else
-        echo "baseline $test_name fails (log: $out/base-$test_name.log)"
         echo "failed" >"$out/baseline-$test_name"
     fi
-done
+}
 
 # Proofs
 # The proof runs in the mutant copy, which reads the unchanged tree as gold/.
@@ -86,8 +89,16 @@ prove_row() {
     fi
     ln -sfn "$out/base" "$dir/gold"
     local status=0
-    (cd "$dir" && timeout --kill-after=30 "$limit" eqy -f "$proof" -d eqy) >>"$log" 2>&1 ||
-        status=$?
+    case $proof in
+        *.sby)
+            (cd "$dir" && timeout --kill-after=30 "$limit" sby -f --prefix proof/run "$proof") \
+                >>"$log" 2>&1 || status=$?
+            ;;
+        *)
+            (cd "$dir" && timeout --kill-after=30 "$limit" eqy -f "$proof" -d eqy) >>"$log" 2>&1 ||
+                status=$?
+            ;;
+    esac
     case $status in
         0) echo "proved" ;;
         124 | 137) echo "error proof timed out after $limit s" ;;
@@ -105,10 +116,6 @@ run_row() {
     new=$(field "$id" 5)
     test_name=$(field "$id" 7)
     module=$(basename "$file" .v)
-    if [ "$(field "$id" 8)" != equivalent ] && [ -f "$out/baseline-$test_name" ]; then
-        echo "error baseline of $test_name fails" >"$result"
-        return
-    fi
     copy_tree "$dir"
     if ! python3 "$root/dv/mutants/faults.py" apply "$dir/$file" "$line" "$old" "$new" >"$log" 2>&1; then
         echo "error $(tail -n 1 "$log")" >"$result"
@@ -125,7 +132,7 @@ run_row() {
     # Equivalent rows are judged by their proof against the unchanged copy
     if [ "$(field "$id" 8)" = equivalent ]; then
         prove_row "$id" "$dir" "$log" >"$result"
-        rm -rf "$dir/eqy"
+        rm -rf "$dir/eqy" "$dir/proof"
         return
     fi
 
@@ -146,8 +153,41 @@ run_row() {
     esac
     rm -rf "$dir/build"
 }
-export -f run_row prove_row
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_row {}' || true
+# Queue
+# Rows start with the slowest builds, so that no long build is left to run
+# alone at the end. The weights are rough minutes of build and run for one
+# row, as timed on a busy 8-core machine.
+weight() {
+    case $1 in
+        csr_*) echo 9 ;;
+        adapt_* | ffe_*) echo 4 ;;
+        fext_* | slicer_pam16_* | slicer_race_* | thp_train_fb_* | train_unit_*) echo 2 ;;
+        *) echo 1 ;;
+    esac
+}
+
+run_item() {
+    case $1 in
+        base:*) run_baseline "${1#base:}" ;;
+        *) run_row "$1" ;;
+    esac
+}
+export -f run_row prove_row run_baseline run_item
+{
+    for test_name in $tested; do
+        printf '%s\t%s\n' "$(weight "$test_name")" "base:$test_name"
+    done
+    for id in "${ids[@]}"; do
+        printf '%s\t%s\n' "$(weight "$(field "$id" 7)")" "$id"
+    done
+} | sort -s -t$'\t' -k1,1nr | cut -f2 | xargs -P "$jobs" -I{} bash -c 'run_item {}' || true
+for test_name in $tested; do
+    if [ "$(cat "$out/baseline-$test_name" 2>/dev/null)" = passed ]; then
+        echo "baseline $test_name passes"
+    else
+        echo "baseline $test_name fails (log: $out/base-$test_name.log)"
+    fi
+done
 
 # Tally
 killed=0
@@ -158,6 +198,11 @@ errors=0
 for id in "${ids[@]}"; do
     detail=""
     read -r verdict detail <"$out/results/$id" || verdict=error
+    test_name=$(field "$id" 7)
+    if [ "$(field "$id" 8)" != equivalent ] && [ "$(cat "$out/baseline-$test_name" 2>/dev/null)" != passed ]; then
+        verdict=error
+        detail="baseline of $test_name fails"
+    fi
     where="$(field "$id" 2):$(field "$id" 3) $(field "$id" 7)"
     case $verdict in
         killed)
