@@ -159,9 +159,8 @@ run_row() {
 # row, as timed on a busy 8-core machine.
 weight() {
     case $1 in
-        csr_*) echo 9 ;;
         adapt_* | ffe_*) echo 4 ;;
-        fext_* | slicer_pam16_* | slicer_race_* | thp_train_fb_* | train_unit_*) echo 2 ;;
+        csr_* | fext_* | slicer_pam16_* | slicer_race_* | thp_train_fb_* | train_unit_*) echo 2 ;;
         *) echo 1 ;;
     esac
 }

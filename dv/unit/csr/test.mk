@@ -8,9 +8,11 @@ CSR_DEPS  := $(CSR_RTL) $(CSR_TB) dv/unit/csr/csr_ref.svh dv/unit/csr/csr_tests.
              dv/unit/csr/csr_cases.svh dv/unit/csr/csr_order.svh dv/unit/csr/csr_traffic.svh \
              dv/unit/csr/csr_status.svh dv/unit/csr/csr_back_to_back.svh \
              dv/unit/csr/csr_capture_cycles.svh rtl/sec_defs.vh
+# The tests run for microseconds, so the build is compiled without C++
+# optimization, which takes a sixth of the time
 CSR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
              -Irtl -Idv/unit/csr --x-assign unique --x-initial unique -j $(JOBS) \
-             --top-module tb_csr -o Vtb_csr
+             --top-module tb_csr -o Vtb_csr -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # The THP build runs at reduced tap counts, so the holes of a reduced map are swept too
 CSR_THP   := -GTHP=1 -GECHO_TAPS=64 -GNEXT_TAPS=32 -GFEXT_TAPS=8 -GFFE_TAPS=16 -GDFE_TAPS=8
