@@ -135,7 +135,9 @@ make lint test elab
 This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
 SymbiYosys with Yices and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
-targets with coverage, the formal proofs and the mutants. Each top
+targets with coverage, the formal proofs and the mutants. The proofs and,
+once the top testbench builds are done, the mutants run at low priority
+beside the tests. Each top
 testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
@@ -153,7 +155,7 @@ testbench builds, which it took over from an interrupted run.
 | `make synth-top [BUILD_KIND=dfe\|thp]` | the same for the whole block at the place-and-route sizes of `syn/pnr.mk`, into `build/synth/sec_top_<kind>/` |
 | `make formal` | every task of every `dv/formal/*.sby`; an unfinished or undecided proof fails |
 | `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
-| `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy proof |
+| `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy or SymbiYosys proof, up to `MUTANT_JOBS` (4) at a time, the unit testbenches that build slowest first |
 | `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` and `pnr-gate-top` |
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
 | `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
@@ -161,10 +163,15 @@ testbench builds, which it took over from an interrupted run.
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
 only appends. A new row is pending and becomes active once its unit's own
-tests pass. A survivor gets a new test, a proof of equivalence with eqy, or
-at most twice a waiver with its reason. A row whose fault does not build stays pending
-with its reason, and `make mutants` counts a test build that stops on a
-Verilator error as an error, never as a kill.
+tests pass. A survivor gets a new test, a proof of equivalence with eqy or
+SymbiYosys, or at most twice a waiver with its reason. `make mutants` counts a
+test build that stops on a Verilator error as an error, never as a kill. Every
+row is a deliberate bug for the tests to find, and none is in the product. Two
+drawn faults (m013 and m067) read a `_next` value that is formed from the
+mutated line itself, a combinational loop that does not build, so each was
+replaced by hand with a fault of the same kind on the same line: m013 reads
+the FFE broadcast mark one cycle early and m067 reads the dither LFSR one step
+early. Both are killed by their tests (`ffe_datapath_400`, `adapt_unit_400`).
 
 Lint waivers are kept in `rtl/lint/waivers.vlt` and in the Makefile, each
 with its reason. Before placement, synthesis times the data paths only,
@@ -354,8 +361,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - Mutant m071 (the command unit's hold of the cycle after a CAPTURE pulse)
   survives every test, because `capture_busy` from sec_diag already covers
   that cycle whenever the inputs follow the specification. It stays pending
-  without a proof of equivalence. m067 stays pending because its fault is a
-  combinational loop that does not build.
+  without a proof of equivalence.
 - The branch that holds sec_train's beat position at its maximum needs
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
