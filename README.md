@@ -359,9 +359,14 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
   derived from the proved stall bound and checked in simulation only.
 - Mutant m071 (the command unit's hold of the cycle after a CAPTURE pulse)
-  survives every test, because `capture_busy` from sec_diag already covers
-  that cycle whenever the inputs follow the specification. It stays pending
-  without a proof of equivalence.
+  survives its tests (`csr_thp_arm`, `csr_errors`, `csr_back_to_back`,
+  `csr_capture_cycles`), because `capture_busy` from sec_diag already covers
+  that cycle. The miter in `dv/mutants/proofs/m071_capture_claim.sby` runs
+  the unchanged and the mutated sec_csr_ctl side by side with one sec_diag at
+  16 echo taps, from reset with every other input free. PDR proves the two
+  equivalent in the DFE build in about a minute of CPU time, but had not
+  finished the THP build after 25 minutes, so the row stays pending. The
+  same miter finds m072 in four cycles.
 - The branch that holds sec_train's beat position at its maximum needs
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
