@@ -257,7 +257,7 @@ specification.
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | Whole block, THP build, place-and-route sizes, worst setup slack, measured before this release's changes | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack, measured before this release's changes | +345.3 ps, 656,195 cells, 83,674 um2 (`MSE_CFG.LEAK` register to a monitor average) | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +336.0 ps, 667,637 cells, 85,143.2 um2 (slicer decision history to the DFE tap 1 lane's `z1_reg`), 1 h 44 min and 3.1 GB with layouts and tests beside it | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
