@@ -48,3 +48,17 @@ module DFFHQNx3_ASAP7_75t_R (
 
   always @(posedge CLK) QN <= ~D;
 endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+    Q,
+    D,
+    CLK
+);
+  output reg Q;
+  input D;
+  input CLK;
+
+  initial Q = $random;
+
+  always @(posedge CLK) Q <= D;
+endmodule
