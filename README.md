@@ -274,6 +274,7 @@ net routed and no router DRC violation.
 | sec_slicer_modulo | 11,141 | 1,256 | 55 % | +277.3 / +1,188.7 ps | +61.6 / +35.9 ps |
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
+| sec_csr | 16,022 | 2,330 | 54 % | +745.5 / +1,432.5 ps | +33.1 / +26.4 ps |
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,578.7 ps | +35.9 / +35.2 ps |
 | sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,949 | 2,881 | 51 % | +441.5 / +1,256.5 ps | +21.4 / +32.7 ps |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
