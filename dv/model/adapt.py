@@ -23,6 +23,8 @@ COEF_W = sec("COEF_W")
 GROUPS = sec("UPDATE_GROUPS")
 ALIGN_OFFSET = sec("ALIGN_OFFSET")
 CHAIN_LAG = sec("FEXT_CHAIN_LAG")
+REBUILT_LAG = sec("FEXT_REBUILT_LAG")
+THP_FRAC = sec("THP_FRAC")
 TABLE_TAPS = sec("DFE_TABLE_TAPS")
 ERRQ_W = sec("ERRQ_W")
 ERRQ_SHIFT = sec("ERRQ_SHIFT")
@@ -43,7 +45,11 @@ TIMING_PAIRS_READ = sec("TIMING_PAIRS_READ")
 TIMING_UPDATE = sec("TIMING_UPDATE")
 STEP_P = {"echo": sec("STEP_P_CANCEL"), "next": sec("STEP_P_CANCEL"), "fext": sec("STEP_P_FB"),
           "dfe": sec("STEP_P_FB"), "tfb": sec("STEP_P_FB"), "ffe": sec("STEP_P_FFE")}
-STEP_P_THP = dict(STEP_P, echo=sec("STEP_P_THP"), next=sec("STEP_P_THP"))
+# FEXT lags from REBUILT_LAG on take the operand o (Q7.5) in the THP build
+STEP_P_OPERAND = sec("STEP_P_FEXT_THP")
+# The FEXT word of the THP build is used once any entry of its update rounds, which the
+# operand lags do first.
+STEP_P_THP = dict(STEP_P, echo=sec("STEP_P_THP"), next=sec("STEP_P_THP"), fext=STEP_P_OPERAND)
 THP_TAPS = sec("THP_TAPS")
 TXDAC_LAT = sec("TXDAC_LAT")
 OVERFLOW_BIT = {"echo": "OVF_CANCEL", "next": "OVF_CANCEL", "fext": "OVF_FEXT", "ffe": "OVF_FFE",
@@ -219,6 +225,15 @@ class SegmentEngine:
         self.partial = np.zeros((total, PAIRS), dtype=np.int64)
         self.hat = np.zeros((total, PAIRS), dtype=np.int64)
         self.hat_ok = np.ones(total, dtype=bool)
+        # THP build: the partner's rebuilt sequence w (Q5.5) and the FEXT operand o (Q7.5)
+        self.track = np.zeros(total, dtype=bool)
+        self.rebuilt = np.zeros((total, PAIRS), dtype=np.int64)
+        self.rebuilt_ok = np.ones(total, dtype=bool)
+        self.rebuild_partial = np.zeros((total, PAIRS), dtype=np.int64)
+        self.operand = np.zeros((total, PAIRS), dtype=np.int64)
+        self.operand_ok = np.ones(total, dtype=bool)
+        # FEXT updates made, as (decision, shift), for the floating-point twin
+        self.fext_log = []
         self.error = np.zeros((total, PAIRS), dtype=np.int64)
         # errors of decisions before the first after reset count as zero
         self.error_ok = np.zeros(total, dtype=bool)
@@ -275,11 +290,14 @@ class SegmentEngine:
 
         self.handlers = [
             (10, self._slice), (7, self._short_far), (8, self._short_mid), (9, self._short_near),
-            (11, self._dfe_tail), (6, self._fext_chain), (0, self._transmit), (RES_LAT, self._broadcast),
+            (11, self._dfe_tail), (7 if build.thp else 6, self._fext_chain), (0, self._transmit),
+            (RES_LAT, self._broadcast),
             (RES_LAT + 1, self._ffe), (FB_DECIDE, self._feedback_updates), (CANCEL_DECIDE - 2, self._take_ffe_quant),
             (CANCEL_DECIDE, self._canceller_updates), (MSE_LAND, self._divergence),
             (CANCEL_DECIDE + 2, self._capture_read), (TIMING_PAIRS_READ, self._timing_pairs),
         ]
+        if build.thp:
+            self.handlers.append((11, self._rebuild))
 
     # helpers
 
@@ -924,10 +942,15 @@ class SegmentEngine:
             fext, fext_known = self._taps("fext", uniform=n)
             known &= fext_known
             for lag in lags_fext:
-                if lag - 2 < fext.shape[0]:
+                if lag - 2 >= fext.shape[0]:
+                    continue
+                if self.build.thp and lag >= REBUILT_LAG:
+                    products = self._operand_products(fext[lag - 2], self.operand[pad + n - lag][PATH_AGGRESSOR])
+                    known &= bool(self.operand_ok[pad + n - lag])
+                else:
                     products = fext[lag - 2] * self.hat[pad + n - lag][PATH_AGGRESSOR]
-                    total += products.reshape(PAIRS, 3).sum(axis=1)
                     known &= bool(self.hat_ok[pad + n - lag])
+                total += products.reshape(PAIRS, 3).sum(axis=1)
         self.partial[pad + n] -= total
         if not known:
             self.feedback_bad[pad + n] = True
@@ -945,13 +968,18 @@ class SegmentEngine:
         if not known:
             self.training_bad[pad + n] = True
 
+    @staticmethod
+    def _operand_products(taps, operands):
+        """X * o rounded back to the 14 fraction bits of the slicer, product by product."""
+        return (taps * operands + (1 << (THP_FRAC - 1))) >> THP_FRAC
+
     def _short_far(self, b, cycle):
         if b - self.pre >= 0:
-            self._short(b - self.pre, (3, 4), (3, 4))
+            self._short(b - self.pre, (3, 4), (3,) if self.build.thp else (3, 4))
 
     def _short_mid(self, b, cycle):
         if b - self.pre >= 0:
-            self._short(b - self.pre, (2,), (2,))
+            self._short(b - self.pre, (2,), (2, REBUILT_LAG) if self.build.thp else (2,))
 
     def _short_near(self, b, cycle):
         if b - self.pre >= 0:
@@ -964,6 +992,8 @@ class SegmentEngine:
         pad = self.pad
         pam2 = self.seq.state in PAM2_STATES
         self.pam2[pad + n] = pam2
+        if self.build.thp:
+            self._rebuild_ahead(n)
         z = self.y[n] + self.partial[pad + n] - self.dfe_tail[pad + n] - self.fext_tail[pad + n]
         training_bad = False
         if self.build.thp and pam2:
@@ -1000,6 +1030,40 @@ class SegmentEngine:
             self.error_ok[pad + n] = known or not forced
         limit = 1 << (ERRQ_W - 1)
         self.errq[pad + n] = clip(self.error[pad + n] >> ERRQ_SHIFT, -limit, limit - 1)
+
+    # partner sequence rebuilt for FEXT (THP build)
+
+    def _rebuild_ahead(self, n):
+        """Taps 2 to 24 of the rebuild of decision n, as they stand in the slicer's cycle."""
+        pad = self.pad
+        track = self.seq.state == TRACK
+        self.track[pad + n] = track
+        if not track:
+            return
+        taps, known = self._taps("tfb")
+        past = self.rebuilt[pad + n - THP_TAPS:pad + n - 1][::-1]
+        self.rebuild_partial[pad + n] = (taps[1:] * past).sum(axis=0)
+        self.rebuilt_ok[pad + n] = known and bool(self.rebuilt_ok[pad + n - THP_TAPS:pad + n - 1].all())
+
+    def _rebuild(self, b, cycle):
+        """w(n) through tap 1 as it stands one cycle after the slicer's, and the operand o(n)."""
+        n = b - self.pre
+        if n < 0 or n >= self.decisions:
+            return
+        row = self.pad + n
+        unfolded = self.hat[row]
+        if not self.track[row]:
+            self.operand[row] = unfolded << THP_FRAC
+            self.operand_ok[row] = self.hat_ok[row]
+            return
+        taps, known = self._taps("tfb")
+        frac = sec("FB_COEF_FRAC")
+        total = (unfolded << (frac + THP_FRAC)) - self.rebuild_partial[row] - taps[0] * self.rebuilt[row - 1]
+        self.rebuilt[row] = wrap(total >> frac, sec("THP_W"))
+        ok = bool(self.rebuilt_ok[row] and known and self.rebuilt_ok[row - 1] and self.hat_ok[row])
+        self.rebuilt_ok[row] = ok
+        self.operand[row] = self.rebuilt[row]
+        self.operand_ok[row] = ok
 
     def _dfe_tail(self, b, cycle):
         d = b - self.pre
@@ -1038,10 +1102,15 @@ class SegmentEngine:
         tail = taps.shape[0] - (CHAIN_LAG - 2)
         if tail <= 0:
             return
-        products = taps[CHAIN_LAG - 2:] * self.hat[pad + d][PATH_AGGRESSOR]
+        if self.build.thp:
+            products = self._operand_products(taps[CHAIN_LAG - 2:], self.operand[pad + d][PATH_AGGRESSOR])
+            source_ok = self.operand_ok[pad + d]
+        else:
+            products = taps[CHAIN_LAG - 2:] * self.hat[pad + d][PATH_AGGRESSOR]
+            source_ok = self.hat_ok[pad + d]
         first = pad + d + CHAIN_LAG
         self.fext_tail[first:first + tail] += products.reshape(tail, PAIRS, 3).sum(axis=2)
-        if not (known and self.hat_ok[pad + d]):
+        if not (known and source_ok):
             self.feedback_bad[first:first + tail] = True
 
     # adaptation
@@ -1094,10 +1163,17 @@ class SegmentEngine:
             group = m % GROUPS
             lags = np.arange(group, self.taps["fext"], GROUPS) + 2
             rho = self._dither("fext", PATHS, shift)
+            self.fext_log.append((m, shift))
             if len(lags):
                 regressors = self.hat[pad + m - lags][:, PATH_AGGRESSOR]
                 ok = error_ok and bool(self.hat_ok[pad + m - lags].all())
                 delta = direction[PATH_VICTIM] * dither.step(regressors, shift, STEP_P["fext"], rho)
+                if self.build.thp:
+                    # lags from REBUILT_LAG on step with the operand o, one operand LSB on one live LSB
+                    rebuilt = lags >= REBUILT_LAG
+                    operands = self.operand[pad + m - lags[rebuilt]][:, PATH_AGGRESSOR]
+                    delta[rebuilt] = direction[PATH_VICTIM] * dither.step(operands, shift, STEP_P_OPERAND, rho)
+                    ok = ok and bool(self.operand_ok[pad + m - lags[rebuilt]].all())
                 self._update(cycle + GROUP_LAND, "fext", slice(group, None, GROUPS), delta, ok)
 
     def _take_ffe_quant(self, b, cycle):

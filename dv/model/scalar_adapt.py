@@ -65,7 +65,8 @@ class ScalarAdapt:
     Each tap value is looked up as it stood in the cycle the specification
     gives for that tap, and updates are computed in the order of their
     landing cycles. State, gear and INIT entries come from the model, whose
-    sequencer has its own hand-worked test. swaps holds (write cycle, class).
+    sequencer has its own hand-worked test. swaps holds (write cycle, class),
+    with the start beat S appended for a swap armed for TRACK.
     In the THP build the chains take the precoded value, the slicer folds and
     FEXT runs on the unfolded decision."""
 
@@ -125,9 +126,13 @@ class ScalarAdapt:
         # swaps: the new set is the shadow window as written before the swap
         self.swaps = []
         self.precoder_events = [(entry + sec("INIT_WRITE") + 1, "init", None) for entry in init_entries]
-        for write, swap_class in swaps:
-            i0 = next(i for i, c in enumerate(self.t0) if c >= write + 2)
-            start = i0 + sec("SWAP_DRAIN")
+        for write, swap_class, *armed in swaps:
+            # an armed precoder swap comes with its own start, the first beat of TRACK
+            if armed:
+                start = armed[0]
+            else:
+                i0 = next(i for i, c in enumerate(self.t0) if c >= write + 2)
+                start = i0 + sec("SWAP_DRAIN")
             switch = start + build.echo_taps + sec("SWAP_LEAD")
             done = self.t0[switch + self.pre] + sec("LAT_CYCLES") if switch + self.pre < self.count else NOT_YET
             new = None
@@ -172,6 +177,10 @@ class ScalarAdapt:
 
         self.residuals = {}
         self.decisions = {}
+        # THP build: the partner's sequence w rebuilt from our decisions, by decision
+        self.rebuilt_values = []
+        # decisions whose FEXT update was made in TRACK
+        self.track_fext = []
         self.levels = {}
 
         # dither words by updater index: echo p, NEXT 4 + path, FEXT 16 + path, FFE 28 + p, DFE 32 + p,
@@ -335,7 +344,8 @@ class ScalarAdapt:
         pre = self.pre
         base = self.t0[n + pre]
         dfe_cycles = {1: base + 9, 2: base + 8, 3: base + 7, 4: base + 7}
-        fext_cycles = {2: base + 8, 3: base + 7, 4: base + 7}
+        fext_cycles = {2: base + 8, 3: base + 7, 4: base + 8 if self.thp else base + 7}
+        chain_offset = 7 if self.thp else 6
         pam2 = self.state(base + 10) in (sec("ST_EQUALIZE"), sec("ST_EXCHANGE"))
         levels, softs, errors, indices = [], [], [], []
         depth = max(self.taps["dfe"], self.taps["fext"] + 1, self.training_taps)
@@ -352,8 +362,12 @@ class ScalarAdapt:
                 z -= self.tap("dfe", k - 1, p, cycle, n) * history[k - 1][p]
             for s, q in enumerate(AGGRESSORS[p]):
                 for lag in range(2, self.taps["fext"] + 2):
-                    cycle = fext_cycles.get(lag, self.cycle(n - lag + pre + 5) + 6)
-                    z -= self.tap("fext", lag - 2, 3 * p + s, cycle, n) * history[lag - 1][q]
+                    cycle = fext_cycles.get(lag, self.cycle(n - lag + pre + 5) + chain_offset)
+                    coefficient = self.tap("fext", lag - 2, 3 * p + s, cycle, n)
+                    if self.thp and lag >= 4:
+                        z -= round_shift(coefficient * self.operand(n - lag)[q], 5)
+                    else:
+                        z -= coefficient * history[lag - 1][q]
             fold = 0
             if self.thp and pam2:
                 # PAM2 on the training feedback filter, with b = +9 for u >= 0 and -9 below
@@ -376,6 +390,37 @@ class ScalarAdapt:
             indices.append(index)
         self.decisions[n] = (levels, softs, errors, indices)
         return self.decisions[n]
+
+    def rebuilt(self, n):
+        """w(n) of every pair: the partner's precoder run on our unfolded decisions in TRACK, else 0."""
+        if n < 0:
+            return [0] * PAIRS
+        while len(self.rebuilt_values) <= n:
+            k = len(self.rebuilt_values)
+            base = self.t0[k + self.pre]
+            if self.state(base + 10) != sec("ST_TRACK"):
+                self.rebuilt_values.append([0] * PAIRS)
+                continue
+            unfolded = self.decision(k)[0]
+            row = []
+            for p in range(PAIRS):
+                total = unfolded[p] << 19
+                for tap in range(1, 25):
+                    cycle = base + 11 if tap == 1 else base + 10
+                    past = self.rebuilt_values[k - tap][p] if k - tap >= 0 else 0
+                    total -= self.tap("tfb", tap - 1, p, cycle, k) * past
+                row.append(((total >> 14) + 512) % 1024 - 512)
+            self.rebuilt_values.append(row)
+        return self.rebuilt_values[n]
+
+    def operand(self, n):
+        """FEXT operand o(n) in Q7.5: w in TRACK, 32 u otherwise."""
+        if n < 0:
+            return [0] * PAIRS
+        base = self.t0[n + self.pre]
+        if self.state(base + 10) == sec("ST_TRACK"):
+            return self.rebuilt(n)
+        return [32 * u for u in self.decision(n)[0]]
 
     def ffe_step(self, i, p):
         if i < 0:
@@ -598,14 +643,18 @@ class ScalarAdapt:
         shift = self.shift("fext", decide)
         if shift != STOP:
             deltas = {}
-            rho = self.use(16, 3 * PAIRS, shift, 20)
+            rho = self.use(16, 3 * PAIRS, shift, 15 if self.thp else 20)
+            if self.state(decide) == sec("ST_TRACK"):
+                self.track_fext.append(m)
             for lag in range(2, self.taps["fext"] + 2):
                 if (lag - 2) % sec("UPDATE_GROUPS") != m % sec("UPDATE_GROUPS"):
                     continue
-                past = self.decision(m - lag)[0]
+                past, p_bits = self.decision(m - lag)[0], 20
+                if self.thp and lag >= 4:
+                    past, p_bits = self.operand(m - lag), 15
                 for p in range(PAIRS):
                     for s, q in enumerate(AGGRESSORS[p]):
-                        deltas[(lag - 2, 3 * p + s)] = sgn(errors[p]) * step(past[q], shift, 20, rho[3 * p + s])
+                        deltas[(lag - 2, 3 * p + s)] = sgn(errors[p]) * step(past[q], shift, p_bits, rho[3 * p + s])
             self._update(decide + 3, "fext", deltas)
 
     def _cancel(self, decide, j):

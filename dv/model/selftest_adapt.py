@@ -929,6 +929,32 @@ def random_adapting_trace(build, rng, rate, master, count=2600):
     return trace, x, txsym, cycles
 
 
+def random_track_trace(build, rng, rate, master, count):
+    """A THP run as above whose first EXCHANGE arms both ends, so FEXT adapts in TRACK on the rebuild."""
+    from .sequencer import EXCHANGE
+
+    trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master, count)
+    # The swap of the random run goes, because after the armed swap the shadow precoder holds
+    # the old live set, which the reference does not follow. Runs 5 and 6 cover swaps.
+    trace.writes = [w for w in trace.writes if not (w[1] == CMD and w[2] == SWAP_BOTH)]
+    taken = {w[0] for w in trace.writes}
+
+    def free(cycle):
+        while cycle in taken:
+            cycle += 1
+        taken.add(cycle)
+        return cycle
+
+    add_writes(trace, free(int(cycles[0]) - 8), [(sec("REG_EXCHANGE_LEN"), int(rng.integers(60, 120)))])
+    run = Run(trace, build)
+    run.replay()
+    run.expected()
+    entry = next(c for c, state in run.engines[0].timeline if state == EXCHANGE)
+    add_writes(trace, free(entry + 4), [(CMD, 1 << sec("CMD_ARM"))])
+    add_writes(trace, free(entry + 12), [(sec("REG_LINK"), 1)])
+    return trace, x, txsym, cycles
+
+
 def compare_with_reference(trace, build, x, txsym, cycles, out, label):
     from .scalar_adapt import ScalarAdapt
 
@@ -937,7 +963,8 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
     _, txdac = run.expected()
     engine = run.engines[0]
     reference = ScalarAdapt(build, cycles, x, txsym, trace.writes, engine.timeline, engine.gears,
-                            engine.init_entries, [(s["write"], s["swap_class"]) for s in run.swaps], trace.reset_req_at,
+                            engine.init_entries, [(s["write"], s["swap_class"]) + ((s["start"],) if s["i0"] is None else ())
+                             for s in run.swaps], trace.reset_req_at,
                             engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.locked_changes)
     reference.run()
     wrong = []
@@ -992,13 +1019,24 @@ def test_adapt(out):
     keeps = 0
     thp = SMALL.with_params(thp=1)
     for seed, rate, master, build in ((1, 400, 1, SMALL), (2, 200, 0, SMALL), (3, 400, 0, SMALL), (4, 200, 1, SMALL),
-                                      (5, 400, 1, thp), (6, 200, 0, thp)):
+                                      (5, 400, 1, thp), (6, 200, 0, thp), (7, 400, 1, thp), (8, 200, 1, thp)):
         rng = np.random.default_rng(100 + seed)
         # the slave at 200 MBd runs long enough after its restart for the loop to lock
         count = 14000 if (seed, rate) == (2, 200) else 2600
-        trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master, count)
+        if seed >= 7:
+            trace, x, txsym, cycles = random_track_trace(build, rng, rate, master, 4200)
+        else:
+            trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master, count)
         label = f"run {seed} at {rate} MBd" + (" (THP)" if build.thp else "")
         states, reference = compare_with_reference(trace, build, x, txsym, cycles, out, label)
+        if seed >= 7:
+            track_fext = reference.track_fext
+            track = [n for n in range(len(reference.rebuilt_values))
+                     if reference.state(reference.t0[n + build.ffe_pre] + 10) == TRACK]
+            differ = sum(reference.rebuilt(n) != [32 * u for u in reference.decision(n)[0]] for n in track)
+            print(f"{label}: {len(track_fext)} FEXT updates in TRACK, {differ} of {len(track)} TRACK decisions "
+                  f"with a rebuilt w other than 32 u", file=out)
+            expect(len(track_fext) > 100 and differ > 100, f"{label}: FEXT never adapted on the rebuild in TRACK")
         seen_states.update(states)
         frozen.update(reference.frozen_by)
         holds += reference.holds
