@@ -223,6 +223,15 @@ Top-level tests
        ``LINK.PARTNER_ARMED``, and TRACK must follow with the armed swap and
        under 1 % symbol errors
      - in place
+   * - top_thp_fext_track
+     - the start-up of ``top_thp_startup_mid_400`` followed by 16,000 beats
+       of TRACK, in which FEXT adapts on the partner sequence that we rebuild
+       with our own training feedback set (the partner model precodes with
+       that set, tap 1 near 0.7, and its modulo count is nonzero on a
+       sixth or more of the TRACK decisions). Besides the trace check, the
+       FEXT residual in TRACK is compared with the floating-point twin
+       (``dv.model.fext_track``) against the bound given below
+     - in place
    * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
        top_thp_irq_timing
      - the DFE-build tests of the same names without ``thp_``, run on the
@@ -321,6 +330,38 @@ Top-level tests
      - every top-level trace records each write and its response, and the
        checker compares each response with the model's judgement
      - in place
+
+FEXT residual against the twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv.model.fext_track`` replays the trace through the model and then runs a
+real-valued twin of the FEXT filter of the THP build: u at lags 2 and 3, the
+rebuilt w from lag 4, adapted from zero at the INIT before TRACK at the same
+decisions and with the same shifts as the model, each on its own error sign,
+with every update landing at once. Both take the FFE output and the
+decisions from the model, so their errors differ only by the FEXT term.
+
+Over the second half of TRACK we fit the least-squares FEXT set of the same
+structure, for each victim, to what FEXT has to remove. Its error power is
+the floor, and the FEXT residual of a set is its error power less the floor
+(0 if below). The model must meet, for every pair::
+
+    residual_model <= 2 * residual_twin + 2 * (T + R)
+    T = sum_k E[x_k^2] * 2^-28 / 3
+    R = (42 * 2^-15)^2
+
+The reason is that the model's FEXT term is that of its 24-bit live set
+read at 18 bits, plus the rounding of the products on o. The live set runs
+the twin's sign-error LMS with the same steps, and its dithered steps have
+the exact expectation, so its deviation from the floor set has the twin's
+power. The 18-bit read adds an error in [0, 2^-14) to each of the 48 taps,
+of mean square at most ``2^-28 / 3`` times the power of that tap's
+regressor (T), and the 42 products on o of one decision are each rounded by
+at most 2^-15 (R). With ``|a + b|^2 <= 2 |a|^2 + 2 |b|^2`` the sum of the two
+stays within the bound, and the factor 2 on the twin's residual leaves 3 dB
+for the two LMS runs being different realizations. The check also fails if
+the twin removes less than 10 dB of FEXT, which would leave the comparison
+without meaning, or if fewer than 10 % of the TRACK decisions wrapped.
 
 Formal
 ------

@@ -234,6 +234,8 @@ class SegmentEngine:
         self.operand_ok = np.ones(total, dtype=bool)
         # FEXT updates made, as (decision, shift), for the floating-point twin
         self.fext_log = []
+        # the partner set of the last TRACK decision
+        self.partner_set = None
         self.error = np.zeros((total, PAIRS), dtype=np.int64)
         # errors of decisions before the first after reset count as zero
         self.error_ok = np.zeros(total, dtype=bool)
@@ -1041,6 +1043,7 @@ class SegmentEngine:
         if not track:
             return
         taps, known = self._taps("tfb")
+        self.partner_set = taps
         past = self.rebuilt[pad + n - THP_TAPS:pad + n - 1][::-1]
         self.rebuild_partial[pad + n] = (taps[1:] * past).sum(axis=0)
         self.rebuilt_ok[pad + n] = known and bool(self.rebuilt_ok[pad + n - THP_TAPS:pad + n - 1].all())
