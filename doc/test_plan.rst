@@ -224,14 +224,15 @@ Top-level tests
        under 1 % symbol errors
      - in place
    * - top_thp_fext_track
-     - the start-up of ``top_thp_startup_mid_400`` followed by 16,000 beats
-       of TRACK, in which FEXT adapts on the partner sequence that we rebuild
-       with our own training feedback set (the partner model precodes with
-       that set, tap 1 near 0.7, and its modulo count is nonzero on a
-       sixth or more of the TRACK decisions). Besides the trace check, the
-       FEXT residual in TRACK is compared with the floating-point twin
-       (``dv.model.fext_track``) against the bound given below
-     - in place
+     - the start-up of ``top_thp_startup_mid_400`` on the long cable, where
+       the partner's first precoder tap is largest (about 1.4 in the
+       cable's own partner set), followed by 16,000 beats of TRACK in which
+       FEXT adapts on the partner sequence that we rebuild with our own
+       training feedback set, which the partner model precodes with. Besides
+       the trace check, the FEXT residual in TRACK is compared with the
+       floating-point twin (``dv.model.fext_track``) against the bound given
+       below
+     - in place, failing (known issue)
    * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
        top_thp_irq_timing
      - the DFE-build tests of the same names without ``thp_``, run on the
@@ -360,8 +361,16 @@ regressor (T), and the 42 products on o of one decision are each rounded by
 at most 2^-15 (R). With ``|a + b|^2 <= 2 |a|^2 + 2 |b|^2`` the sum of the two
 stays within the bound, and the factor 2 on the twin's residual leaves 3 dB
 for the two LMS runs being different realizations. The check also fails if
-the twin removes less than 10 dB of FEXT, which would leave the comparison
-without meaning, or if fewer than 10 % of the TRACK decisions wrapped.
+the power of the twin's FEXT term is less than 10 dB above T + R, where the
+comparison would only measure quantization, or if fewer than 10 % of the
+TRACK decisions wrapped.
+
+With the reset step table the FEXT steps of TRACK are fine (shifts 20 to
+22), and with the other impairments about 13 dB above FEXT in the error a
+sign-error update moves a tap towards its optimum slowly. On the mid cable
+at 400 MBd the twin's FEXT residual stays near the FEXT power itself over
+16,000 decisions of TRACK. The test therefore compares model and twin as
+they stand, and does not ask either of them to have converged.
 
 Formal
 ------

@@ -93,7 +93,7 @@ def least_squares_floor(engine, lags, target, window):
     return np.array(floors), np.array(powers)
 
 
-def compare(engine, out=sys.stdout, margin_db=3.0, min_wrapped=0.1, min_cancel_db=10.0):
+def compare(engine, out=sys.stdout, min_wrapped=0.1, min_term_db=10.0):
     """Prints the figures and returns the list of failures."""
     build = engine.build
     lags = list(range(FIRST_LAG, FIRST_LAG + build.fext_taps))
@@ -150,9 +150,9 @@ def compare(engine, out=sys.stdout, margin_db=3.0, min_wrapped=0.1, min_cancel_d
         if model_excess[p] > bound[p]:
             failures.append(f"pair {p}: model FEXT residual {db(model_excess[p]):.1f} dB over the bound "
                             f"{db(bound[p]):.1f} dB")
-        if db(fext_power[p]) - db(twin_excess[p]) < min_cancel_db:
-            failures.append(f"pair {p}: the twin removes only {db(fext_power[p]) - db(twin_excess[p]):.1f} dB "
-                            f"of FEXT, so the comparison says little")
+        if db(fext_power[p]) - db(truncation[p] + rounding) < min_term_db:
+            failures.append(f"pair {p}: the twin's FEXT term is only {db(fext_power[p]):.1f} dB, too close to "
+                            f"the quantization for the comparison to say anything")
     if wrapped < min_wrapped:
         failures.append(f"only {wrapped:.1%} of the TRACK decisions wrapped")
     return failures
