@@ -223,15 +223,16 @@ Top-level tests
        ``LINK.PARTNER_ARMED``, and TRACK must follow with the armed swap and
        under 1 % symbol errors
      - in place
-   * - top_thp_fext_track
-     - the start-up of ``top_thp_startup_mid_400`` on the long cable, where
-       the partner's first precoder tap is largest (about 1.4 in the
-       cable's own partner set), followed by 16,000 beats of TRACK in which
-       FEXT adapts on the partner sequence that we rebuild with our own
-       training feedback set, which the partner model precodes with. Besides
-       the trace check, the FEXT residual in TRACK is compared with the
-       floating-point twin (``dv.model.fext_track``) against the bound given
-       below
+   * - top_thp_fext_track, top_thp_fext_track_long
+     - the start-up of ``top_thp_startup_mid_400`` followed by 16,000 beats
+       of TRACK in which FEXT adapts on the partner sequence that we rebuild
+       with our own training feedback set, which the partner model precodes
+       with. On the mid cable that set has a first tap of about 0.36 and
+       about 9 % of the aggressor decisions in TRACK wrap. The long cable,
+       whose own partner set has a first tap of about 1.4, is the case the
+       rebuild is for. Besides the trace check, the FEXT residual in TRACK is
+       compared with the floating-point twin (``dv.model.fext_track``)
+       against the bound given below
      - in place, failing (known issue)
    * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
        top_thp_irq_timing
@@ -362,8 +363,9 @@ at most 2^-15 (R). With ``|a + b|^2 <= 2 |a|^2 + 2 |b|^2`` the sum of the two
 stays within the bound, and the factor 2 on the twin's residual leaves 3 dB
 for the two LMS runs being different realizations. The check also fails if
 the power of the twin's FEXT term is less than 10 dB above T + R, where the
-comparison would only measure quantization, or if fewer than 10 % of the
-TRACK decisions wrapped.
+comparison would only measure quantization, or if fewer than half the
+TRACK decisions have an aggressor decision outside the PAM16 range (a
+nonzero partner modulo count) in their FEXT span.
 
 With the reset step table the FEXT steps of TRACK are fine (shifts 20 to
 22), and with the other impairments about 13 dB above FEXT in the error a

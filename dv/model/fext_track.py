@@ -93,7 +93,7 @@ def least_squares_floor(engine, lags, target, window):
     return np.array(floors), np.array(powers)
 
 
-def compare(engine, out=sys.stdout, min_wrapped=0.1, min_term_db=10.0):
+def compare(engine, out=sys.stdout, min_wrapped=0.5, min_term_db=10.0):
     """Prints the figures and returns the list of failures."""
     build = engine.build
     lags = list(range(FIRST_LAG, FIRST_LAG + build.fext_taps))
@@ -135,13 +135,16 @@ def compare(engine, out=sys.stdout, min_wrapped=0.1, min_term_db=10.0):
     bound = 2 * twin_excess + 2 * (truncation + rounding)
 
     tap1 = np.abs(engine.partner_set[0]) / (1 << COEF_FRAC)
-    wrapped = float(np.mean(np.abs(unfolded[track]) > 15))
+    # decisions whose FEXT span holds an aggressor decision with a nonzero partner modulo count
+    outside = (np.abs(unfolded) > 15).astype(float)
+    spans = sum(lagged(outside, lag)[:, PATH_AGGRESSOR] for lag in lags).reshape(count, PAIRS, 3).sum(axis=2)
+    wrapped = float(np.mean(spans[track] > 0))
 
     def db(value):
         return 10 * np.log10(max(float(value), 1e-30))
 
     print(f"{len(track)} TRACK decisions, figures over the last {len(window)}; partner tap 1 "
-          f"{tap1.min():.2f} to {tap1.max():.2f}, {wrapped:.1%} of TRACK decisions wrapped", file=out)
+          f"{tap1.min():.2f} to {tap1.max():.2f}, {wrapped:.1%} of TRACK decisions with a wrapped aggressor in the FEXT span", file=out)
     print("pair  FEXT    error model/twin/floor   FEXT residual model/twin/bound  (dB, level^2)", file=out)
     for p in range(PAIRS):
         print(f"  {p}  {db(fext_power[p]):6.1f}   {db(model_power[p]):6.1f} {db(twin_power[p]):6.1f} "
@@ -154,7 +157,7 @@ def compare(engine, out=sys.stdout, min_wrapped=0.1, min_term_db=10.0):
             failures.append(f"pair {p}: the twin's FEXT term is only {db(fext_power[p]):.1f} dB, too close to "
                             f"the quantization for the comparison to say anything")
     if wrapped < min_wrapped:
-        failures.append(f"only {wrapped:.1%} of the TRACK decisions wrapped")
+        failures.append(f"only {wrapped:.1%} of the TRACK decisions see a wrapped aggressor")
     return failures
 
 

@@ -477,7 +477,8 @@ task automatic run_thp_test(string name, output bit found);
     name == "top_thp_startup_mid_400": test_thp_startup(name, "mid", 4000);
     // FEXT adapts on the rebuilt partner sequence through a long TRACK, and
     // make compares its residual with the twin's (dv.model.fext_track)
-    name == "top_thp_fext_track": test_thp_startup(name, "long", 16000);
+    name == "top_thp_fext_track": test_thp_startup(name, "mid", 16000);
+    name == "top_thp_fext_track_long": test_thp_startup(name, "long", 16000);
     default: found = 1'b0;
   endcase
 endtask

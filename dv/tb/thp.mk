@@ -3,7 +3,8 @@
 TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_frozen_mid_400 \
                  top_thp_frozen_mid_200 top_thp_frozen_long_400 top_thp_frozen_long_200 \
                  top_thp_impulse_400 top_thp_impulse_200 top_thp_wrap top_thp_random_init \
-                 top_thp_swap_precoder top_thp_fext_wrap top_thp_startup_mid_400 top_thp_fext_track
+                 top_thp_swap_precoder top_thp_fext_wrap top_thp_startup_mid_400 top_thp_fext_track \
+                 top_thp_fext_track_long
 TESTS += $(TOP_TESTS_THP)
 
 TB_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
@@ -25,7 +26,7 @@ $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
 	$(if $(filter top_thp_fext_wrap,$*),$(PYTHON) -m dv.model.thp_folded $(TB_OUT)/$*.trace)
-	$(if $(filter top_thp_fext_track,$*),$(PYTHON) -m dv.model.fext_track $(TB_OUT)/$*.trace)
+	$(if $(filter top_thp_fext_track%,$*),$(PYTHON) -m dv.model.fext_track $(TB_OUT)/$*.trace)
 
 # Partner precoders and THP sets, from the DFE-build sets that make cases writes
 .PHONY: thp-cases
