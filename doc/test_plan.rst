@@ -223,6 +223,17 @@ Top-level tests
        ``LINK.PARTNER_ARMED``, and TRACK must follow with the armed swap and
        under 1 % symbol errors
      - in place
+   * - top_thp_fext_track, top_thp_fext_track_long
+     - the start-up of ``top_thp_startup_mid_400`` followed by 16,000 beats
+       of TRACK in which FEXT adapts on the partner sequence that we rebuild
+       with our own training feedback set, which the partner model precodes
+       with. On the mid cable that set has a first tap of about 0.36 and
+       about 9 % of the aggressor decisions in TRACK wrap. The long cable,
+       whose own partner set has a first tap of about 1.4, is the case the
+       rebuild is for. Besides the trace check, the FEXT residual in TRACK is
+       compared with the floating-point twin (``dv.model.fext_track``)
+       against the bound given below
+     - in place, failing (known issue)
    * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
        top_thp_irq_timing
      - the DFE-build tests of the same names without ``thp_``, run on the
@@ -321,6 +332,47 @@ Top-level tests
      - every top-level trace records each write and its response, and the
        checker compares each response with the model's judgement
      - in place
+
+FEXT residual against the twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv.model.fext_track`` replays the trace through the model and then runs a
+real-valued twin of the FEXT filter of the THP build: u at lags 2 and 3, the
+rebuilt w from lag 4, adapted from zero at the INIT before TRACK at the same
+decisions and with the same shifts as the model, each on its own error sign,
+with every update landing at once. Both take the FFE output and the
+decisions from the model, so their errors differ only by the FEXT term.
+
+Over the second half of TRACK we fit the least-squares FEXT set of the same
+structure, for each victim, to what FEXT has to remove. Its error power is
+the floor, and the FEXT residual of a set is its error power less the floor
+(0 if below). The model must meet, for every pair::
+
+    residual_model <= 2 * residual_twin + 2 * (T + R)
+    T = sum_k E[x_k^2] * 2^-28 / 3
+    R = (42 * 2^-15)^2
+
+The reason is that the model's FEXT term is that of its 24-bit live set
+read at 18 bits, plus the rounding of the products on o. The live set runs
+the twin's sign-error LMS with the same steps, and its dithered steps have
+the exact expectation, so its deviation from the floor set has the twin's
+power. The 18-bit read adds an error in [0, 2^-14) to each of the 48 taps,
+of mean square at most ``2^-28 / 3`` times the power of that tap's
+regressor (T), and the 42 products on o of one decision are each rounded by
+at most 2^-15 (R). With ``|a + b|^2 <= 2 |a|^2 + 2 |b|^2`` the sum of the two
+stays within the bound, and the factor 2 on the twin's residual leaves 3 dB
+for the two LMS runs being different realizations. The check also fails if
+the power of the twin's FEXT term is less than 10 dB above T + R, where the
+comparison would only measure quantization, or if fewer than half the
+TRACK decisions have an aggressor decision outside the PAM16 range (a
+nonzero partner modulo count) in their FEXT span.
+
+With the reset step table the FEXT steps of TRACK are fine (shifts 20 to
+22), and with the other impairments about 13 dB above FEXT in the error a
+sign-error update moves a tap towards its optimum slowly. On the mid cable
+at 400 MBd the twin's FEXT residual stays near the FEXT power itself over
+16,000 decisions of TRACK. The test therefore compares model and twin as
+they stand, and does not ask either of them to have converged.
 
 Formal
 ------
