@@ -368,11 +368,11 @@ TRACK decisions have an aggressor decision outside the PAM16 range (a
 nonzero partner modulo count) in their FEXT span.
 
 With the reset step table the FEXT steps of TRACK are fine (shifts 20 to
-22), and with the other impairments about 13 dB above FEXT in the error a
-sign-error update moves a tap towards its optimum slowly. On the mid cable
-at 400 MBd the twin's FEXT residual stays near the FEXT power itself over
-16,000 decisions of TRACK. The test therefore compares model and twin as
-they stand, and does not ask either of them to have converged.
+22). On the mid cable the other impairments are about 13 dB above FEXT in
+the error, so a sign-error update moves a FEXT tap towards its optimum
+slowly, and neither set need be near the floor after 16,000 decisions. The
+test therefore compares model and twin as they stand and does not ask
+either of them to have converged.
 
 Formal
 ------
