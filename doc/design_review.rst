@@ -294,10 +294,10 @@ yet, and the row stays open until that test passes.
      - Lags 2 and 3 stay level tables on u, because they hold most of the
        FEXT energy and no recursion reaches them in time. Lags 4 to 17 take
        each partner pair's v, rebuilt from our decisions by a precoder
-       recursion with the set we computed (``sec_fext_rebuild``). The
-       rebuild is built and tested as a unit but not yet wired into the top.
-     - ``thp_rebuild_400``, ``thp_rebuild_200``, ``thp_rebuild_residual``;
-       FEXT on the rebuilt v at the top level is a known issue
+       recursion with the set we computed (``sec_fext_rebuild``), which
+       sec_top places between the slicer and sec_fext.
+     - ``thp_rebuild_400``, ``thp_rebuild_200``, ``thp_rebuild_residual``,
+       ``top_thp_fext_track``
    * - 29
      - At the finest gears ``(x * 2^P) >>> s`` floors, so every positive
        regressor moves a tap by 0 and every negative one by -1 LSB, and in

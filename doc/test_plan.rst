@@ -108,7 +108,7 @@ Unit tests
        rebuilt operand within 0.5 dB of the floating-point twin on the long
        cable at 400 MBd, and more than 10 dB below a FEXT that drops lags 2
        and 3 (``thp_rebuild_residual``)
-     - in place, not yet routed to FEXT at the top
+     - in place
    * - refusals and lock
      - a ``CTRL`` write changing RATE around a swap refused with nothing
        changed (``csr_rate_swap``); no lock at 2,500 and 5,000 ppm at both
@@ -233,7 +233,7 @@ Top-level tests
        rebuild is for. Besides the trace check, the FEXT residual in TRACK is
        compared with the floating-point twin (``dv.model.fext_track``)
        against the bound given below
-     - in place, failing (known issue)
+     - in place; top_thp_fext_track_long failing (known issue)
    * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
        top_thp_irq_timing
      - the DFE-build tests of the same names without ``thp_``, run on the

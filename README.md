@@ -332,13 +332,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
   yet that a healthy long cable never reaches `LOCK_LIMIT`.
-- FEXT in the THP build still runs on the unfolded decision u at every lag.
-  The rebuild of the partner's precoded sequence (`sec_fext_rebuild`: lags 2
-  and 3 stay level tables on u, lags 4 to 17 take the rebuilt operand) is
-  specified and tested as its own unit (`thp_rebuild_400`, `thp_rebuild_200`,
-  `thp_rebuild_residual`), but sec_fext, the modulo slicer, sec_adapt, the
-  top and the reference model's engine do not use it yet, so it has a file
-  list of its own (`rtl/sec_fext_rebuild.f`).
+- FEXT on the rebuilt partner sequence is checked at the top on the mid
+  cable only (`top_thp_fext_track`). On the long cable at 400 MBd the THP
+  start-up reaches TRACK with the equalizers settled on wrong decisions, as
+  in the model's own long-cable start-up, so `top_thp_fext_track_long` fails
+  its symbol-error check although its trace matches the model.
 - The rate-change tests bound the MSE after their retrain only by
   `MSE_EQ_THRESH`, which their short training sets to its largest value, so
   the bound rules out no more than a saturated MSE. The model's exact
