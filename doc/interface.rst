@@ -1217,7 +1217,8 @@ the register is::
 
 A word is used in a cycle in which its updater makes an update (canceller and
 FEXT chains, DFE) or forms a step (FFE) with ``P < s < 31``, and it advances by
-19 such steps at the end of that cycle. Every entry of a group update, and
+19 such steps at the end of that cycle. For a FEXT word of the THP build P is
+15 here, whatever lags its group holds. Every entry of a group update, and
 every DFE or training feedback tap of a pair, takes the same ρ in one update. ``reset`` loads
 updater i with ``(40503 * (i + 1)) mod 2^20``. INIT, a swap and a freeze leave
 the words alone. An echo update dropped for the pair under capture leaves that
