@@ -72,7 +72,9 @@ running. The units, each with its own unit tests:
 - residual subtract and the 32-tap FFE with 8 precursor taps, whose update
   step is formed once per residual and carried down its history
 - FEXT on lags 2 to 17, with level tables for lags 2 to 4 and a chain from
-  lag 5, fed with unfolded decisions in the THP build
+  lag 5; in the THP build lags 2 and 3 stay level tables on the unfolded
+  decisions, and lags 4 to 17 run on each partner pair's precoded sequence,
+  rebuilt from our decisions with the set we computed for the partner
 - the DFE slicer with tap 1 closed in one cycle by speculation, PAM16 and
   PAM2; the modulo slicer in the THP build, with a 24-tap training feedback
   filter on the PAM2 decisions of EQUALIZE whose taps, frozen at the end of
