@@ -215,6 +215,7 @@ specification.
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
+| THP build start-up and 16,000 TRACK beats on the mid cable at 400 MBd, FEXT adapting on the rebuilt partner sequence with 98.5 % of TRACK decisions seeing a wrapped aggressor: trace against the model, and the FEXT residual over the last 8,012 TRACK decisions against its bound from the float twin | exact; -27.7, -27.4, -26.7 and -25.3 dB against bounds of -24.3, -24.6, -23.7 and -22.5 dB | `make test` (`top_thp_fext_track`) |
 | FEXT left by the least-squares set, long cable at 400 MBd (partner tap 1 of 1.44, 49.6 % of symbols wrapped), dB below the FEXT: rebuilt operand from lag 4 with tables on u (bit-accurate / twin), u at every lag, rebuilt operand from lag 4 only | -26.9 / -27.4, -26.4, -0.8 | `make test` (`thp_rebuild_residual`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle (0.458 before reads could pass held writes) | `make test` (`csr_mixed`) |
 | Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / twin) | short 46.8 to 48.4 / 47.1 to 48.1 dB at 400 MBd and 46.6 to 47.9 / 47.2 to 47.6 at 200; mid 49.4 to 51.2 / 51.1 to 51.9 and 49.6 to 50.3 / 50.2 to 51.3; long 200 MBd 51.5 to 53.0 / 52.0 to 53.3; long 400 MBd fails (target 45 dB) | `make test` (`model_startup`, failing on long 400 MBd) |
