@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Draw mutant rows for one unit: draw.sh COUNT TEST MODULE...
+# DRAW_MATCH, an extended regular expression, keeps the draw to lines whose
+# code matches it
 set -euo pipefail
 
 count=${1:?usage: draw.sh COUNT TEST MODULE...}
@@ -37,6 +39,9 @@ python3 "$faults" candidates "${files[@]}" |
         # Edits above a drawn line move it, so its text is checked as well
         text=$(sed -n "${line}p" "$file" | sed 's#//.*##; s/^[[:space:]]*//; s/[[:space:]]*$//')
         grep -qxF "$file"$'\t'"$text" "$work/taken_text" && continue
+        if [ -n "${DRAW_MATCH:-}" ] && ! grep -qE "$DRAW_MATCH" <<<"$text"; then
+            continue
+        fi
         printf '%s\t%s\t%s\n' "$file" "$line" "$kind"
     done >"$work/candidates"
 grep -P '\tcontrol$' "$work/candidates" >"$work/control" || true
