@@ -120,6 +120,12 @@ module tb_fext_wired;
   reg [31:0] f_reset, f_rate, f_track, f_valid, f_ffe, f_check, f_pair, f_tap, f_value, f_group;
   reg [PATHS*2*LIVE_W-1:0] group_words[8];
   integer groups_loaded = 0;
+  reg [31:0] f_mask;
+  reg update = 1'b0;
+  integer updates = 0;
+  reg [PATHS-1:0] update_mask;
+  reg [2:0] update_group;
+  reg [PATHS*2*LIVE_W-1:0] update_words;
 
   initial begin
     if (!$value$plusargs("case=%s", case_file)) $fatal(1, "no +case=<file>");
@@ -137,6 +143,12 @@ module tb_fext_wired;
           got = $fscanf(fd, "%d %h", f_group, group_words[groups_loaded]);
           if (got != 2) $fatal(1, "bad group line");
           groups_loaded = groups_loaded + 1;
+        end else if (tag == "W") begin
+          got = $fscanf(fd, "%d %h %h", f_group, f_mask, update_words);
+          if (got != 3) $fatal(1, "bad group write at cycle %0d", cycle);
+          update       = 1'b1;
+          update_group = f_group[2:0];
+          update_mask  = f_mask[PATHS-1:0];
         end else if (tag == "S") begin
           got = $fscanf(fd, "%d %d %h", f_pair, f_tap, f_value);
           if (got != 3) $fatal(1, "bad set word at cycle %0d", cycle);
@@ -181,13 +193,22 @@ module tb_fext_wired;
           end
         end
       end
+
+      // Group writes under running decisions
+      if (update) begin
+        grp_wr_en    = update_mask;
+        grp_wr_index = update_group;
+        grp_wr_data  = update_words;
+        update       = 1'b0;
+        updates      = updates + 1;
+      end
       #0.1;
       compare();
       cycle = cycle + 1;
     end
     $fclose(fd);
-    $display("%s: %0d cycles, %0d FEXT sums checked, %0d of them nonzero", case_file, cycle,
-             checks, nonzero);
+    $display("%s: %0d cycles, %0d group writes, %0d FEXT sums checked, %0d of them nonzero",
+             case_file, cycle, updates, checks, nonzero);
     if (checks < 8000 || nonzero < checks / 2) $fatal(1, "FAIL: too little was checked");
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS");

@@ -208,3 +208,18 @@ test-thp_fext_wired_$(1): $(THP_DIR)/wired/Vtb_fext_wired dv/unit/thp/wired_case
 endef
 $(eval $(call THP_WIRED_TEST,400,93))
 $(eval $(call THP_WIRED_TEST,200,94))
+
+# Lag 4 rewritten through the group port while decisions run
+TESTS += thp_fext_wired_update_400 thp_fext_wired_update_200
+
+define THP_WIRED_UPDATE_TEST
+.PHONY: test-thp_fext_wired_update_$(1)
+test-thp_fext_wired_update_$(1): $(THP_DIR)/wired/Vtb_fext_wired dv/unit/thp/wired_case.py \
+  dv/unit/thp/rebuild_case.py dv/model/fext_thp.py
+	cd dv/unit/thp && $(PYTHON) wired_case.py --rate $(1) --seed $(2) --updates 400 \
+	  --out $(abspath $(THP_DIR))/wired_update_$(1).txt
+	$(THP_DIR)/wired/Vtb_fext_wired $(THP_RAND) +verilator+seed+$(2) \
+	  +case=$(THP_DIR)/wired_update_$(1).txt
+endef
+$(eval $(call THP_WIRED_UPDATE_TEST,400,95))
+$(eval $(call THP_WIRED_UPDATE_TEST,200,96))

@@ -19,7 +19,9 @@ LIVE_W = sec("LIVE_W")
 UNFOLD_W = sec("UNFOLD_W")
 FEXT_TAPS = sec("FEXT_TAPS")
 GROUPS = sec("UPDATE_GROUPS")
-TABLE_TAPS = sec("FEXT_REBUILT_LAG") - sec("FEXT_FIRST_LAG")
+FIRST_LAG = sec("FEXT_FIRST_LAG")
+LAG4 = sec("FEXT_REBUILT_LAG")
+TABLE_TAPS = LAG4 - FIRST_LAG
 
 # The chain and the lag 4 registers are data and keep what they held before a
 # reset, so the first decisions of a segment are not checked
@@ -43,7 +45,24 @@ class WiredCase(Case):
                     codes[path, k] = self.rng.randrange(-(1 << 12), 1 << 12)
         return codes
 
-    def expect_fext(self, codes):
+    def lag4_updates(self, codes, count):
+        """Group writes that change lag 4 under running decisions, keyed by cycle"""
+        entry, group = divmod(LAG4 - FIRST_LAG, GROUPS)
+        quiet = {c for c, row in enumerate(self.cycles) if row["reset"]}
+        quiet |= {c + 1 for c in quiet}
+        open_cycles = [c for c in range(64, len(self.cycles) - 8) if c not in quiet]
+        current = codes.copy()
+        limit = 1 << (COEF_W - 1)
+        updates = {}
+        for cycle in sorted(self.rng.sample(open_cycles, count)):
+            mask = self.rng.randrange(1, 1 << PATHS)
+            for path in range(PATHS):
+                if mask >> path & 1:
+                    current[path, entry * GROUPS + group] = self.rng.randrange(-limit, limit)
+            updates[cycle] = (group, mask, current.copy())
+        return updates
+
+    def expect_fext(self, codes, updates=None):
         """Sum of the tail and the lag 4 products per pair, keyed by the check cycle"""
         sets = np.zeros((len(self.cycles), 4, self.set.shape[1]), dtype=np.int64)
         current = np.zeros(self.set.shape, dtype=np.int64)
@@ -67,6 +86,8 @@ class WiredCase(Case):
                                       for c in cycles], dtype=bool)
                     _, operand = rebuild(unfolded, track, sets[cycles - 1], sets[cycles, :, 0])
                     terms = fext(unfolded, operand, late)
+                    if updates:
+                        terms = terms + self.lag4_terms(unfolded, operand, codes, updates, cycles)
                     for index in range(SETTLE, len(cycles)):
                         expected[cycles[index] - 2] = terms[index]
                 segment = []
@@ -74,9 +95,33 @@ class WiredCase(Case):
                 segment.append(cycle)
         return expected
 
-    def write_wired(self, path):
+    def lag4_terms(self, unfolded, operand, codes, updates, cycles):
+        """Change of the lag 4 terms from the first set to the set each decision uses
+
+        A write lands at the end of its cycle, and decision n takes lag 4 as
+        it stands in T0(n + 8) + 8, three cycles before it enters the rebuild."""
+        column = LAG4 - FIRST_LAG
+        versions = [codes[:, column]] + [updates[c][2][:, column] for c in sorted(updates)]
+        starts = np.array([0] + [c + 1 for c in sorted(updates)])
+        used = np.searchsorted(starts, cycles - 3, side="right") - 1
+
+        def lag4_only(values):
+            only = np.zeros_like(codes)
+            only[:, column] = values
+            return fext(unfolded, operand, only)
+
+        first = lag4_only(versions[0])
+        terms = np.zeros_like(first)
+        for version in np.unique(used):
+            if version:
+                chosen = used == version
+                terms[chosen] = (lag4_only(versions[version]) - first)[chosen]
+        return terms
+
+    def write_wired(self, path, update_count=0):
         codes = self.fext_set()
-        expected = self.expect_fext(codes)
+        updates = self.lag4_updates(codes, update_count) if update_count else {}
+        expected = self.expect_fext(codes, updates)
         lines = [f"# THP FEXT path case, rate {'200' if self.rate else '400'} MBd, {len(expected)} checks"]
 
         # Group writes of the live FEXT bank in the first cycles after reset
@@ -97,6 +142,14 @@ class WiredCase(Case):
             terms = expected.get(cycle)
             check = int(terms is not None)
             values = " ".join(str(int(v)) for v in (terms if check else [0, 0, 0, 0]))
+            if cycle in updates:
+                group, mask, current = updates[cycle]
+                words = []
+                for path_index in range(PATHS):
+                    for entry in range(2):
+                        k = GROUPS * entry + group
+                        words.append(int(current[path_index, k]) << GUARD_W if k < FEXT_TAPS else 0)
+                lines.append(f"W {group} {mask:x} {pack(words, LIVE_W)}")
             lines.append(f"C {row['reset']} {self.rate} {row['track']} {int(row['valid'])} "
                          f"{pack(row['level'], UNFOLD_W)} {ffe} {check} {values}")
         lines.append("E")
@@ -109,10 +162,12 @@ def main(argv=None):
     parser.add_argument("--rate", type=int, choices=[400, 200], required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--updates", type=int, default=0,
+                        help="group writes of lag 4 under running decisions")
     args = parser.parse_args(argv)
     case = WiredCase(CASES[f"rebuild_{args.rate}"], args.seed)
     case.plan()
-    checks = case.write_wired(args.out)
+    checks = case.write_wired(args.out, args.updates)
     print(f"wired {args.rate}: {checks} decisions checked")
     return 0
 
