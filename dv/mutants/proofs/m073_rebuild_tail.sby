@@ -1,0 +1,25 @@
+# sec_fext_rebuild with the 200 MBd tail read from history_next, against the
+# unchanged unit at two taps. Paths are taken from the top of the tree, where
+# make mutants runs the proof.
+[options]
+mode prove
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_verilog -I . sec_fext_rebuild_gold.v sec_thp_csa.v
+chparam -set TAPS 2 sec_fext_rebuild
+rename sec_fext_rebuild sec_fext_rebuild_gold
+read_verilog -I . sec_fext_rebuild.v
+chparam -set TAPS 2 sec_fext_rebuild
+read_verilog -sv -formal -I . m073_rebuild_tail.sv
+prep -top sec_rebuild_miter
+
+[files]
+sec_fext_rebuild_gold.v gold/rtl/sec_fext_rebuild.v
+rtl/sec_defs.vh
+rtl/sec_fext_rebuild.v
+rtl/sec_thp_csa.v
+dv/mutants/proofs/m073_rebuild_tail.sv
