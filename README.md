@@ -175,6 +175,14 @@ mutated line itself, a combinational loop that does not build, so each was
 replaced by hand with a fault of the same kind on the same line: m013 reads
 the FFE broadcast mark one cycle early and m067 reads the dither LFSR one step
 early. Both are killed by their tests (`ffe_datapath_400`, `adapt_unit_400`).
+`DRAW_MATCH`, an extended regular expression, keeps a draw to the lines
+whose code matches it. The rows on the THP build's FEXT rebuild path were
+drawn with `DRAW_MATCH='rebuilt|REBUILT|lag4'`. Two of them needed a test
+that reaches the mutated line. m077 is killed by `thp_fext_wired_200`,
+because the 400 MBd case never takes its branch, and m078 by
+`thp_fext_wired_update_400`, which rewrites lag 4 through the group port
+while decisions run. The table holds 75 rows: 67 active, 4 proved
+equivalent, 2 waived and 2 pending (m071 and m073).
 
 Lint waivers are kept in `rtl/lint/waivers.vlt` and in the Makefile, each
 with its reason. Before placement, synthesis times the data paths only,
@@ -379,6 +387,13 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the multipliers does not finish, and rest on the 16-bit operand width. The
   diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
   derived from the proved stall bound and checked in simulation only.
+- Mutant m073 (the rebuild's 200 MBd tail read from `history_next`)
+  survives `thp_rebuild_400` and `thp_rebuild_200`, because at 200 MBd the
+  tail is formed between decisions. The miter in
+  `dv/mutants/proofs/m073_rebuild_tail.sby` (two taps, regular cadence) had
+  not finished k-induction to depth 16 after 15 minutes, so the row stays
+  pending. Without the cadence assumption, BMC finds the difference in five
+  cycles.
 - Mutant m071 (the command unit's hold of the cycle after a CAPTURE pulse)
   survives its tests (`csr_thp_arm`, `csr_errors`, `csr_back_to_back`,
   `csr_capture_cycles`), because `capture_busy` from sec_diag already covers
