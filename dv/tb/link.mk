@@ -5,7 +5,7 @@
 # full-size start-up acceptance.
 
 TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_200 \
-                  top_link_long_400 top_link_long_200
+                  top_link_long_400 top_link_long_200 top_link_early
 TESTS += $(TOP_TESTS_LINK)
 TOP_TESTS_LINK += top_link_mid_400_full
 
@@ -43,6 +43,10 @@ $(LINK_OUT)/thp/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) $(LINK_THP_RTL) rtl/se
 
 link_dir = $(if $(filter %_full,$(1)),full,obj)
 
+# top_link_early is top_link with the slave sampling 33 codes earlier, where
+# the THP build's top_link_thp_early starts as well
+link_args = $(if $(filter top_link_early,$(1)),+test=top_link +slave_offset=-23,+test=$(patsubst %_full,%,$(1)))
+
 # Each port writes its own trace, and the model replays both
 .PHONY: $(addprefix test-,$(TOP_TESTS_LINK))
 $(addprefix test-,$(TOP_TESTS_LINK)): test-%:
@@ -50,7 +54,7 @@ $(addprefix test-,$(TOP_TESTS_LINK)): test-%:
 	@flock $(LINK_OUT)/$(call link_dir,$*).lock $(MAKE) --no-print-directory \
 	    $(LINK_OUT)/$(call link_dir,$*)/Vsec_tb_link
 	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
-	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/$(call link_dir,$*)/Vsec_tb_link +test=$(patsubst %_full,%,$*) \
+	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/$(call link_dir,$*)/Vsec_tb_link $(call link_args,$*) \
 	    +trace_name=$* +cases=$(abspath dv/tests/cases) +verilator+seed+1
 	@for port in master slave; do \
 	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
