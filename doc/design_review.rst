@@ -350,3 +350,19 @@ yet, and the row stays open until that test passes.
        ``GEAR_LEN_1`` with it. The specification says so beside the gear
        registers.
      - ``top_thp_startup_mid_400`` at the reset lengths
+   * - 33
+     - A slave that starts sampling 15 codes or more earlier than the linked
+       tests' usual start slides its FFE main tap into the precursor taps
+       from the first open eye, and its loop follows. It never claims lock,
+       so the first-precursor hold never comes and ``phase_code`` runs away.
+       A restart keeps the phase, so the linked THP restarts start there.
+       At full size the same walk is slower, and the hold freezes a skewed
+       first precursor just before TRACK.
+     - high
+     - Open. The hold must not wait for lock alone. Keeping the phase still
+       in EQUALIZE until 4,096 decisions in a row have seen an open eye, and
+       taking the hold there, trains every early start tried but delays the
+       lock of the loaded-set tracking tests past their checks.
+     - ``top_link_early``, ``top_link_thp_early``,
+       ``top_link_thp_late_arm``, ``top_link_thp_retrain_armed``,
+       ``top_link_mid_400_full``

@@ -287,8 +287,14 @@ Top-level tests
        ``retrain_req`` and ``TRAIN_FAIL``, nothing stays armed, the live
        precoder is cleared, and the second start-up reaches TRACK clean.
        Both ports' traces are replayed through the model
-     - failing: the slave's second start-up does not reach TRACK (known
-       issue)
+     - failing: the second start-up begins at the phase of
+       ``top_link_thp_early`` (known issue)
+   * - top_link_thp_early, top_link_early
+     - as ``top_link_thp`` and ``top_link``, but the slave starts sampling 33
+       codes earlier, where the restart tests' second start-up begins. Both
+       ports must reach TRACK clean
+     - failing: the slave's FFE slides with its loop and it never locks
+       (known issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change
@@ -298,7 +304,8 @@ Top-level tests
        second start-up reaches TRACK clean. Both ports' traces are
        replayed through the model
      - the rate change in place; the retrain after a START failing, because
-       the slave's second start-up does not reach TRACK (known issue)
+       the second start-up begins at the phase of ``top_link_thp_early``
+       (known issue)
    * - top_track_step_unaided
      - ``FFE_HOLD`` at its reset value, a phase step at the start of
        EQUALIZE, lock and clean decisions in TRACK

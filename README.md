@@ -356,16 +356,32 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   into TRACK. The THP build's linked ports fail the same way on the long
   cable (`top_link_thp_long_400`, `top_link_thp_long_200`). The full-size
   `top_link_mid_400_full`, which runs outside `make test`, reaches TRACK on
-  both ports at beat 180,745 with both traces exact against the model, but
-  the slave's `phase_code` runs away 662 cycles into TRACK (-232 codes,
-  about 0.35 codes per cycle) while its lock stays claimed.
-- Two linked THP ports in which one side arms late, or which retrain while a
-  precoder swap is armed, restart together at one symbol with every armed
-  flag cleared, as specified, but in the second start-up the slave's
-  `phase_code` runs away (-385 codes) and it stays in EQUALIZE
-  (`top_link_thp_late_arm`, `top_link_thp_retrain_armed`). A `CTRL.RATE` change while both swaps
-  are armed restarts both ports together and trains again
-  (`top_link_thp_rate_armed`).
+  both ports at beat 180,745 with both traces exact against the model, and
+  then the slave's `phase_code` runs away, as described below.
+- A slave's acquisition in EQUALIZE depends on the phase it starts from.
+  On the mid cable at 400 MBd, a slave that starts sampling 15 codes or
+  more earlier than the linked tests' usual start slides its FFE main tap
+  into the precursor taps from the first open eye, with its loop following.
+  It never claims lock, so its first precursor is never held, and its
+  `phase_code` runs away (`top_link_thp_early`, and `top_link_early` in the
+  DFE build). Starts 20 and 50 codes later than usual train clean, and even
+  the usual start claims lock only about 36,000 beats into EQUALIZE. A slave
+  keeps its phase through INIT, so when two linked THP ports restart after a
+  late arm or a START while armed, the second start-up begins 33 codes
+  earlier than the first and fails the same way (`top_link_thp_late_arm`,
+  `top_link_thp_retrain_armed`). The restart itself is as specified, and a
+  `CTRL.RATE` change while both swaps are armed trains again at 200 MBd
+  (`top_link_thp_rate_armed`). The full-size `top_link_mid_400_full` shows
+  the same walk, only slower: the phase moves -141 codes with the FFE
+  following before the first lock, the hold then freezes a first precursor
+  at 0.85 of the main tap, and within about 50 beats of TRACK, where the
+  loop takes every decision without the eye gate, the phase runs away at
+  about 0.35 codes per symbol. Both traces of that run match the model. A
+  rule that keeps the phase still in EQUALIZE until 4,096 decisions in a row
+  have seen an open eye, and takes the hold there, trained every early start
+  tried, DFE and THP, with the phase moving at most one code, but it delays
+  lock in the loaded-set tracking tests past their checks (`top_track_ppm`,
+  `top_track_phase_step`), so it was not adopted.
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
