@@ -698,9 +698,11 @@ def timed_check(trace, build, sequencer=None):
         trace.decisions = {c: w for c, (w, _, _) in decisions.items()}
         trace.txdac = {c: w for c, (w, _, _) in txdac.items()}
         text = format_trace(trace)
-        start = time.monotonic()
+        # CPU time of this process, so that other jobs on the machine do not
+        # count against the checker
+        start = time.process_time()
         passed, report, run = run_check(text, build)
-        elapsed = time.monotonic() - start
+        elapsed = time.process_time() - start
     finally:
         adapt.Sequencer = saved
     return passed, report, run, elapsed
@@ -711,9 +713,9 @@ def test_speed(out):
     build = Build()
     trace, _ = speed_trace(build, 20000, halt=True)
     passed, report, _, elapsed = timed_check(trace, build)
-    print(f"frozen, full size: {report.strip()}\nchecked in {elapsed:.1f} s", file=out)
+    print(f"frozen, full size: {report.strip()}\nchecked in {elapsed:.1f} s of CPU time", file=out)
     expect(passed, "the generated frozen trace must pass")
-    expect(elapsed < 30.0, f"checking took {elapsed:.1f} s")
+    expect(elapsed < 30.0, f"checking took {elapsed:.1f} s of CPU time")
 
     # TRACK from the first beat on, with the step table's reset values
     for build, count, limit in ((Build(echo_taps=64, next_taps=32), 30000, 90.0), (Build(), 20000, 240.0)):
@@ -723,10 +725,10 @@ def test_speed(out):
         moved = {name: int(np.sum((run.live.values[name] >> sec("GUARD_W")).T != loaded[name][:, :values.shape[0]]))
                  for name, values in run.live.values.items()}
         print(f"adapting, echo {build.echo_taps} and NEXT {build.next_taps} taps: {report.strip()}\n"
-              f"checked in {elapsed:.1f} s, live words moved off the loaded set {moved}", file=out)
+              f"checked in {elapsed:.1f} s of CPU time, live words moved off the loaded set {moved}", file=out)
         expect(passed, "the generated adapting trace must pass")
         expect(all(moved.values()), "some class did not adapt")
-        expect(elapsed < limit, f"checking took {elapsed:.1f} s")
+        expect(elapsed < limit, f"checking took {elapsed:.1f} s of CPU time")
 
 
 TESTS = {"speed": test_speed, "units": test_units, "float": test_float, "checker": test_checker, "regs": test_regs,
