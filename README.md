@@ -137,10 +137,9 @@ make lint test elab
 This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
 SymbiYosys with Yices and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
-targets with coverage, the formal proofs and the mutants. The proofs and,
-once the top testbench builds are done, the mutants run at low priority
-beside the tests. Each top
-testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
+targets with coverage, the formal proofs and the mutants. The proofs run
+beside the tests, and the mutants after them, because a mutant's build and
+test must finish within its 600-second time-out. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
 of its own. The last `.ci/run` on a clean clone with an empty HOME took 76
