@@ -142,9 +142,9 @@ beside the tests, and the mutants after them, because a mutant's build and
 test must finish within its 600-second time-out. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own. The last `.ci/run` on a clean clone with an empty HOME took 76
-minutes on the 8-core machine with other runs beside it, not counting the
-testbench builds, which it took over from an interrupted run.
+of its own. The last `.ci/run` of the landed tree took 82 minutes on the
+8-core machine, before this release added the FEXT track tests, the early
+linked start-ups and the mutant rows of the FEXT rebuild.
 
 | Target | What it does |
 | --- | --- |
