@@ -422,23 +422,20 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
   assignments are seen only through the port toggle figure.
-- sec_txhist in the THP build has 54,512 cells at its smallest layout sizes
-  (two precoder taps, one alignment bit), because its regressor windows span
-  every `rgr_lag` value at the 10-bit THP width, so it has not been laid out.
-  sec_adapt (35,414 cells with two victim pairs) and sec_train (31,397 with
-  three pair monitors) are now under the limit. Their layouts and those of
-  sec_csr and sec_ffe_pair (10 taps and 33,409 cells, because 12 taps
-  synthesize to 41,295 cells) have not been run to the end. The layout of the DFE
-  build's sec_txhist (39,925 cells) was killed in detailed routing when the
-  machine ran out of memory with other jobs beside it (11 GB peak for the
-  router, 9,700 violations left at 30 % of the first iteration). The sec_timing and sec_slicer_modulo rows predate this
-  release's changes to those modules.
-- The gate-level top-level test (`make pnr-gate-top`) has not been run on a
-  netlist. Its testbench passes the model check on the RTL in Verilator. The
-  whole-block synthesis that it and `pnr-gate` need (`make synth-top`) was
-  stopped by the machine running out of memory after 82 minutes with other
-  jobs beside it, so the whole-block rows and the `pnr-gate` result predate
-  this release's changes.
+- Layouts not run to the end: sec_train (31,397 cells with three pair
+  monitors), sec_adapt (35,414 with two victim pairs), sec_ffe_pair (10
+  taps and 33,409 cells, because 12 taps synthesize to 41,295), both
+  sec_txhist runs (about 30,000 cells each with lags 0 to 15) and the rerun
+  of sec_slicer_modulo. The first sec_csr run and the earlier DFE sec_txhist
+  run at 39,925 cells were killed in detailed routing when the machine ran
+  out of memory with other jobs beside it (11 GB peak for the sec_txhist
+  router).
+- The gate-level top-level test (`make pnr-gate-top`) has not finished on a
+  netlist. Its testbench passes the model check on the RTL in Verilator, and
+  on the whole-block DFE netlist Icarus had not finished the frozen case
+  when this release was cut. The THP build's whole-block synthesis was
+  killed when the machine ran out of memory, so its row predates this
+  release's changes.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
