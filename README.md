@@ -237,10 +237,10 @@ specification.
 | Long run at 100 ppm with raised noise and a changing offset | phase within 2 codes, 15 to 21 symbol errors per 32,768 beats from the noise, not growing | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,160 of 1,160 lines, 634 of 636 branches | `make COVERAGE=1 test`, `make coverage` |
-| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,220 of 1,220 lines, 662 of 664 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,167 of 1,167 lines, 644 of 646 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,252 of 1,252 lines, 690 of 692 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 29 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
-| Module ports toggled on every bit both ways | DFE 914 of 926, THP 926 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
+| Module ports toggled on every bit both ways | DFE 924 of 937, THP 946 of 965; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,202 beats after the swap, TRACK again 184,688 beats after it, MSE 0.046 to 0.058 after the retrain (the good set 0.038 to 0.043) | `make test` (`top_bad_set_retrain`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, MSE 0.36 to 0.39 level squared, `DIVERGE` and retrain 32,906 beats after the offset at 400 MBd (33,007 at 200 MBd) | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in 8,192, SNR 32.6 to 33.5 dB | `make test` (`top_track_step_unaided`) |
