@@ -299,6 +299,7 @@ layouts.
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
 | The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running | every control output known for 420 cycles after a one-cycle reset; an ID read and an `IRQ_ENABLE` write answered OKAY | `make pnr` (`pnr-gate`) |
+| The same netlist in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
 
 The whole block is synthesized at the place-and-route sizes kept in
 `syn/pnr.mk`: 16 echo taps, 8 NEXT taps, 6 FEXT taps, 12 FFE taps with the
@@ -431,12 +432,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   run at 39,925 cells were killed in detailed routing when the machine ran
   out of memory with other jobs beside it (11 GB peak for the sec_txhist
   router).
-- The gate-level top-level test (`make pnr-gate-top`) has not finished on a
-  netlist. Its testbench passes the model check on the RTL in Verilator, and
-  on the whole-block DFE netlist Icarus had not finished the frozen case
-  when this release was cut. The THP build's whole-block synthesis was
-  killed when the machine ran out of memory, so its row predates this
-  release's changes.
+- The THP build's whole-block synthesis was killed when the machine ran out
+  of memory, so its row predates this release's changes, and the gate-level
+  runs cover the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
