@@ -267,7 +267,7 @@ specification.
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | Whole block, THP build, place-and-route sizes, worst setup slack, measured before this release's changes | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +336.0 ps, 667,637 cells, 85,143.2 um2 (slicer decision history to the DFE tap 1 lane's `z1_reg`), 1 h 44 min and 3.1 GB with layouts and tests beside it | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +336.0 ps, 667,637 cells, 85,143.2 um2 (slicer decision history to the DFE tap 1 lane's `z1_reg`), 1 h 44 min and 3.1 GB with layouts and tests beside it, from the RTL before the THP build's FEXT rebuild was wired | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
@@ -299,7 +299,7 @@ layouts.
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
 | The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running | every control output known for 420 cycles after a one-cycle reset; an ID read and an `IRQ_ENABLE` write answered OKAY | `make pnr` (`pnr-gate`) |
-| The same netlist in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
+| The same netlist in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The netlist was synthesized before the THP build's FEXT rebuild was wired, a change made under the THP parameter only. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
 
 The whole block is synthesized at the place-and-route sizes kept in
 `syn/pnr.mk`: 16 echo taps, 8 NEXT taps, 6 FEXT taps, 12 FFE taps with the
