@@ -288,6 +288,7 @@ net routed and no router DRC violation.
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,578.7 ps | +35.9 / +35.2 ps |
 | sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,949 | 2,881 | 51 % | +441.5 / +1,256.5 ps | +21.4 / +32.7 ps |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
+| sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`) | 30,081 | 3,208 | 49 % | +723.9 / +1,413.6 ps | +49.7 / +50.8 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`) | 30,635 | 3,726 | 51 % | +629.5 / +1,369.6 ps | +46.2 / +30.4 ps |
 
 The sec_slicer_modulo layout ran before this release's changes to that
@@ -426,9 +427,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   assignments are seen only through the port toggle figure.
 - Layouts not run to the end: sec_train (31,397 cells with three pair
   monitors), sec_adapt (35,414 with two victim pairs), sec_ffe_pair (10
-  taps and 33,409 cells, because 12 taps synthesize to 41,295), the DFE
-  build's sec_txhist (30,081 cells with lags 0 to 15) and the rerun of
-  sec_slicer_modulo. The first sec_csr run and the earlier DFE sec_txhist
+  taps and 33,409 cells, because 12 taps synthesize to 41,295) and the
+  rerun of sec_slicer_modulo. The first sec_csr run and the earlier DFE sec_txhist
   run at 39,925 cells were killed in detailed routing when the machine ran
   out of memory with other jobs beside it (11 GB peak for the sec_txhist
   router).
