@@ -6,27 +6,31 @@ build=${BUILD:-build}
 mkdir -p "$build/results"
 known=dv/known_failures.txt
 passed=0; failed=0; known_failed=0; unexpected=()
+# Each line also gives the test's wall-clock and CPU seconds (user + system of
+# everything it started), so the slowest tests can be read off one run.
 run_one() {
-    local name=$1 log="$build/results/$1.log"
-    if make --no-print-directory "test-$name" >"$log" 2>&1; then
-        echo "PASS $name"
-    else
-        echo "FAIL $name"
-    fi
+    local name=$1 log="$build/results/$1.log" start=$SECONDS verdict=FAIL cpu
+    make --no-print-directory "test-$name" >"$log" 2>&1 && verdict=PASS
+    times >"$log.times"
+    cpu=$(awk 'NR == 2 { n = 0; for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); n += t[1] * 60 + t[2] } printf "%d", n }' "$log.times")
+    echo "$verdict $name $((SECONDS - start)) $cpu"
 }
 export -f run_one
 export build
 results=$(printf '%s\n' "$@" | xargs -P "${TEST_JOBS:-4}" -I{} bash -c 'run_one {}')
-while read -r verdict name; do
+cpu_total=0
+while read -r verdict name wall cpu; do
     [ -z "${verdict:-}" ] && continue
+    cpu_total=$((cpu_total + cpu)); took="${wall} s, ${cpu} s CPU"
     if [ "$verdict" = PASS ]; then
-        passed=$((passed + 1)); echo "PASS $name"
+        passed=$((passed + 1)); echo "PASS $name ($took)"
     elif [ -f "$known" ] && grep -qx "$name" <(sed -e 's/[[:space:]]*#.*//' "$known"); then
-        known_failed=$((known_failed + 1)); echo "FAIL $name (known issue)"
+        known_failed=$((known_failed + 1)); echo "FAIL $name (known issue; $took)"
     else
-        failed=$((failed + 1)); unexpected+=("$name"); echo "FAIL $name (log: $build/results/$name.log)"
+        failed=$((failed + 1)); unexpected+=("$name"); echo "FAIL $name ($took; log: $build/results/$name.log)"
     fi
 done <<<"$(sort -k2 <<<"$results")"
 echo "known issues failing: $known_failed"
+echo "CPU time of all tests: $cpu_total s"
 echo "$passed passed, $((failed + known_failed)) failed"
 [ "$failed" -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]
