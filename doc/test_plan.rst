@@ -120,6 +120,79 @@ Unit tests
        from the loop's first decision
      - in place
 
+Each unit testbench registers its tests under the names below. Names ending
+in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
+``-Wall`` and slang on the unit alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+   * - sec_csr
+     - csr_lint, csr_random, csr_errors, csr_lanes, csr_irq, csr_clip,
+       csr_swap, csr_swap_race, csr_reset_req, csr_reset, csr_map,
+       csr_order, csr_mixed, csr_status, csr_back_to_back, csr_rate_swap,
+       csr_arm, csr_capture_cycles, and in the THP build csr_thp_map,
+       csr_thp_random, csr_thp_swap, csr_thp_arm
+   * - sec_ingress, sec_txhist
+     - front_ingress, front_txhist, front_txhist_full, front_txhist_layout
+   * - sec_cancel_chain
+     - chain_echo_small, chain_echo_product_reg, chain_echo_thp,
+       chain_next_small, chain_next_long_span, chain_echo_full
+   * - sec_ffe, sec_fext
+     - ffe_lint, ffe_datapath_{400,200}, ffe_adapt_{400,200},
+       ffe_small_400, ffe_live_read_400, fext_datapath_{400,200},
+       fext_group_{400,200}, fext_small_200
+   * - sec_slicer
+     - slicer_lint, slicer_ref, slicer_pam16_{400,200},
+       slicer_pam2_{400,200}, slicer_full_{400,200}, slicer_reset_{400,200},
+       slicer_restart_{400,200}, slicer_race_400, slicer_init_{400,200},
+       slicer_rate_400_200, slicer_rate_200_400,
+       slicer_small_pam16_{400,200}
+   * - sec_adapt
+     - adapt_lint, adapt_unit_{400,200}, adapt_unit_tiny_{400,200},
+       adapt_unit_full_400, adapt_unit_thp_{400,200},
+       adapt_filtered_{400,200}, adapt_plain_400, step_finest_dfe,
+       step_finest_thp
+   * - sec_train
+     - train_lint, train_unit_{400,200}, train_roles_{400,200},
+       train_checks_{400,200}, train_diverge_{400,200},
+       train_rate_{400,200}, train_swap_{400,200}, train_corner_{400,200},
+       train_reset_{400,200}, train_floor_{400,200}, train_small_unit_400,
+       train_exchange_{400,200}
+   * - sec_timing
+     - timing_lint, timing_ref, timing_unit_{400,200}, timing_lock_{400,200},
+       timing_sat_{400,200}, timing_modes_{400,200},
+       timing_integral_{400,200}, timing_restart_{400,200},
+       timing_thp_unit_{400,200}, timing_thp_sat_400, timing_drift_{400,200},
+       timing_step_{400,200}, timing_acquire_{400,200}, timing_spin_{400,200},
+       timing_slip_400, timing_spin_2500_{400,200},
+       timing_spin_5000_{400,200}, timing_x_{400,200} (from unknown state in
+       Icarus)
+   * - sec_diag
+     - diag_lint, diag_unit_{400,200}, diag_reset_{400,200},
+       diag_full_{400,200}
+   * - sec_thp and the THP build's slicer and FEXT
+     - thp_lint, thp_ref, thp_precoder_random_{400,200},
+       thp_precoder_peak_{400,200}, thp_precoder_full_400,
+       thp_precoder_layout_{400,200}, thp_precoder_x_{400,200},
+       thp_modulo_{400,200}, thp_modulo_pam2_{400,200}, thp_fext_{400,200},
+       thp_fext_small_200, thp_train_fb_{400,200}, thp_rebuild_{400,200},
+       thp_rebuild_residual, and thp_fext_wired_{400,200} and
+       thp_fext_wired_update_{400,200}, which run the rebuild into sec_fext
+       as the top wires it, against the reference, with lag 4 rewritten
+       through the group port in the update cases
+   * - register header
+     - regs_header, which compiles ``sw/sec_regs.h`` and checks it against
+       ``rtl/sec_defs.vh`` and the register tables of the specification
+
+The reference model checks itself with the ``model_*`` tests (model_units,
+model_float, model_checker, model_regs, model_mmse, model_cases,
+model_speed, model_train, model_adapt, model_filtered, model_twin and
+model_startup), which ``dv/model/README.rst`` describes one by one.
+``model_mmse`` fails on the long cable at 400 MBd (known issue).
+
 Top-level tests
 ---------------
 
@@ -129,16 +202,18 @@ Top-level tests
    * - Test
      - What it shows
      - Status
-   * - top_frozen
+   * - top_frozen_{short,mid,long}_{400,200}, top_frozen_mid_400_full
      - frozen sets over MM, random PAM16 through each cable, decisions,
        soft values and ``m_txdac`` exactly as the model, both rates
      - in place
-   * - top_impulse
+   * - top_impulse_400, top_impulse_200, top_impulse_400_full
      - latency identical in every run and equal to 12 cycles plus 8 symbols
-       on the deskewed symbol with skewed bulk delays, MM bursts and
-       diagnostics backpressure running
+       on the deskewed symbol, with skewed bulk delays that put the latest
+       pair on each of the four pairs (one pattern at full size) and MM
+       bursts running. No snapshot runs, so the backpressure of the
+       diagnostics sink meets no packet here
      - in place
-   * - top_swap
+   * - top_swap_400, top_swap_200
      - a receive swap in mid-traffic, every decision around M as the model
      - in place
    * - top_reset_mid, top_reset_req
@@ -151,12 +226,13 @@ Top-level tests
    * - top_regs
      - every register's reset value and access type
      - in place
-   * - top_adapt
+   * - top_adapt_400, top_adapt_200, top_adapt_400_full
      - adaptation from a loaded set in TRACK, both rates and full size:
        decisions, soft values, ``train_state`` and the live window read back
        after ``CTRL.FREEZE`` exactly as the model
      - in place
-   * - top_filtered_error, top_clip_adapt, top_clip_swap, top_swap_adapt
+   * - top_filtered_error, top_clip_adapt, top_clip_swap,
+       top_swap_adapt_400, top_swap_adapt_200
      - the filtered-error case, a clip burst freezing and resuming
        adaptation, a clip burst during a swap, and a receive swap while
        adapting with the wavefront assertion bound, all against the model
@@ -181,7 +257,8 @@ Top-level tests
        the model; the six start-ups (three cables, both rates) of the model
        and its twin over 400,000 symbols with cancellation 45 dB below raw
        echo and SNR within 0.5 dB of the twin
-     - in place, failing (known issue)
+     - in place; model_startup failing on the long cable at 400 MBd (known
+       issue)
    * - top_track_ppm, top_track_phase_step, top_track_drift_long
      - 100 ppm offset in slave mode, phase steps of 8 and 20 codes while
        converged, a long noisy run with drift in which the FFE peak stays on
@@ -208,9 +285,11 @@ Top-level tests
        and running, and every ``MSE_p`` after the retrain stays below the
        ``MSE_EQ_THRESH`` that passed EQUALIZE
      - in place
-   * - top_thp_frozen, top_thp_impulse
+   * - top_thp_frozen_{short,mid,long}_{400,200},
+       top_thp_impulse_400, top_thp_impulse_200
      - THP build with the partner precoding, three cables, both rates, and
-       the latency with skew, MM bursts and diagnostics backpressure
+       the latency with skew and MM bursts. No snapshot runs beside the
+       impulses in the THP build
      - in place
    * - top_thp_wrap, top_thp_random_init, top_thp_swap_precoder,
        top_thp_fext_wrap
@@ -245,7 +324,7 @@ Top-level tests
        testbench as the software of both ends in EXCHANGE as above, and
        ``IRQ_STATUS.SET_READY`` checked in the timing run
      - in place
-   * - top_diag_capture, top_impulse_diag
+   * - top_diag_capture_{400,200}, top_impulse_diag_{400,200}
      - snapshots of every pair, first tap, count and ``empty`` value under
        random ready, SLAVEERROR between captures and swaps, and the latency
        with captures running beside MM bursts, both rates
@@ -261,15 +340,19 @@ Top-level tests
        against the rule and the model
      - in place
 
-   * - top_link, top_link_{short,mid,long}_{400,200}
+   * - top_link (mid cable, 400 MBd), top_link_mid_200,
+       top_link_{short,long}_{400,200}
      - two ports from reset values with only role and rate written, both
-       reaching TRACK with no symbol errors, checked against the model;
+       reaching TRACK, the slave locked in TRACK and never losing lock over
+       8,192 beats, and at most 1 % symbol errors on each pair over the
+       last 2,048 beats, checked against the model;
        ``top_link_mid_400_full`` is the same at full size and runs outside
        ``make test``. The front end of the two-port testbench has the round
        trip of ``SEC_ALIGN_OFFSET`` symbols that ``DELAY_p.ALIGN`` fits at
        its reset value, at both rates
      - in place; the long cable cases failing (known issue)
-   * - top_link_thp, top_link_thp_{short,mid,long}_{400,200}
+   * - top_link_thp (mid cable, 400 MBd), top_link_thp_mid_200,
+       top_link_thp_{short,long}_{400,200}
      - THP build, two ports from reset values with only role and rate
        written, the testbench acting as the software of each port: on
        ``SET_READY`` it reads the set at ``0xD80``, writes it into the other
@@ -278,8 +361,8 @@ Top-level tests
        EXCHANGE in the same cycle, one after its last beat and after
        ``EXCHANGE_LEN`` beats, enter TRACK with no ``retrain_req``, hold the
        partner's set in the live precoder with ``SWAP_DONE`` set, and make
-       no symbol errors in TRACK. Both ports' traces are replayed through
-       the model
+       at most 1 % symbol errors on each pair in TRACK, as in ``top_link``.
+       Both ports' traces are replayed through the model
      - in place; the long cable cases failing (known issue)
    * - top_link_thp_late_arm
      - THP build, the slave's swap armed only after EXCHANGE: ``ARM``
@@ -338,6 +421,21 @@ Top-level tests
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept TRACK holds
      - in place
+   * - top_cadence_irq
+     - a sample beat without its symbol beat sets ``CADENCE_ERR`` and
+       raises ``irq``, a zero bit and a disabled byte lane leave it, its
+       W1C clears it, and the beat counts hold afterwards
+     - in place
+   * - top_gap_400
+     - a gap of a few cycles in both streams at 400 MBd is no error, and
+       the decisions after it match the model
+     - in place
+   * - top_track_long_400
+     - the slave from the loaded long-cable set at 100 ppm locks within the
+       lock wait plus 4,096 beats and stays in TRACK for twice the reset
+       ``LOCK_LIMIT`` without ``DIVERGE``
+     - failing: the slave does not lock and the MSE count ends TRACK
+       (known issue)
    * - write responses
      - every top-level trace records each write and its response, and the
        checker compares each response with the model's judgement

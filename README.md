@@ -57,10 +57,15 @@ are compiled into every simulation with assertions on.
 Every unit runs at the top level, in the DFE build at full size and at both
 rates, and in the THP build at reduced size and both rates. Decisions, soft
 values, line-driver words, `train_state`, `retrain_req`, `phase_code`,
-diagnostics packets, the `irq` pin, every write response and the
+diagnostics packets, the `irq` pin, write responses and the
 coefficients, MSE and status read back over the management port match the
 bit-accurate Python model exactly in the top-level tests, with adaptation
-running. The units, each with its own unit tests:
+running. The checker leaves a value alone where the model cannot fix it: the
+`irq` pin once an enabled cause has open timing, the `STATUS` and
+`IRQ_STATUS` fields the model does not follow cycle by cycle, `phase_code`
+after the first code the model cannot follow, write responses open around
+`reset_req`, and a packet whose snapshot holds a word the model cannot
+fix. The units, each with its own unit tests:
 
 - ingress with DC offset and gain trim, clip detection and per-pair bulk
   delay applied less the smallest of the four settings
@@ -195,19 +200,19 @@ specification.
 
 | Result | Value | Measured by |
 | --- | --- | --- |
-| Sample-to-decision latency, both rates, every skew pattern | 12 cycles + 8 symbols (20 cycles at 400 MBd, 28 at 200 MBd), identical in every run | `make test` (`top_impulse_400`, `top_impulse_200`, `top_impulse_400_full`) |
+| Sample-to-decision latency, both rates, skewed bulk delays with the latest pair on each of the four pairs (one skew pattern at full size) | 12 cycles + 8 symbols (20 cycles at 400 MBd, 28 at 200 MBd), identical in every run | `make test` (`top_impulse_400`, `top_impulse_200`, `top_impulse_400_full`) |
 | Frozen-coefficient decisions against the model, full size, mid cable, 400 MBd | exact | `make test` (`top_frozen_mid_400_full`) |
 | Sample-to-decision latency with snapshots and diagnostics backpressure beside the MM bursts, both rates | 12 cycles + 8 symbols | `make test` (`top_impulse_diag_400`, `top_impulse_diag_200`) |
-| THP build latency with skew, MM bursts and diagnostics backpressure, both rates | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`) |
+| THP build latency with skew and MM bursts, both rates (no snapshot runs beside it, so the diagnostics sink's backpressure meets no packet) | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`) |
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
 | Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
-| THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, 0 symbol errors in the last 8,000 TRACK decisions, MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) | `make test` (`top_thp_startup_mid_400`) |
+| THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
-| Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK, the slave locked within 158 beats of TRACK, 22 wrong decisions of 8,192 (2,048 beats on four pairs) at the master on the mid cable at 400 MBd and none in the other cases, both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
+| Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (22 of 8,192 decisions seen at the master on the mid cable at 400 MBd, none in the other cases), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
-| Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols | `make test` (`timing_acquire_400`) |
-| Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms) | `make test` (`timing_drift_400`, `timing_drift_200`) |
+| Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
+| Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms), against bounds of 12,000 symbols and 2 codes rms | `make test` (`timing_drift_400`, `timing_drift_200`) |
 | Far ends at 2,500 and 5,000 ppm, unit closed loop, both rates | no lock | `make test` (`timing_spin_2500_400`, `timing_spin_2500_200`, `timing_spin_5000_400`, `timing_spin_5000_200`) |
 | Fresh acquisition at 100 ppm in TRACK, slave, 64 echo and 32 NEXT taps, `STATUS.LOCK` polled every 128 beats | lock 4,144 beats after the loop restarts at 400 MBd, 4,140 at 200 MBd | `make test` (`top_track_ppm_lock`, `top_track_ppm_200`) |
 | Diagnostics source: ready window, beat order, framing and progress under any ready pattern | proved, unbounded | `make formal` |
@@ -224,7 +229,7 @@ specification.
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
 | THP build start-up and 16,000 TRACK beats on the mid cable at 400 MBd, FEXT adapting on the rebuilt partner sequence with 98.5 % of TRACK decisions seeing a wrapped aggressor: trace against the model, and the FEXT residual over the last 8,012 TRACK decisions against its bound from the float twin | exact; -27.7, -27.4, -26.7 and -25.3 dB against bounds of -24.3, -24.6, -23.7 and -22.5 dB | `make test` (`top_thp_fext_track`) |
 | FEXT left by the least-squares set, long cable at 400 MBd (partner tap 1 of 1.44, 49.6 % of symbols wrapped), dB below the FEXT: rebuilt operand from lag 4 with tables on u (bit-accurate / twin), u at every lag, rebuilt operand from lag 4 only | -26.9 / -27.4, -26.4, -0.8 | `make test` (`thp_rebuild_residual`) |
-| Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle (0.458 before reads could pass held writes) | `make test` (`csr_mixed`) |
+| Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle, printed with no bound (the test checks the order of the answers) | `make test` (`csr_mixed`) |
 | Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / twin) | short 46.8 to 48.4 / 47.1 to 48.1 dB at 400 MBd and 46.6 to 47.9 / 47.2 to 47.6 at 200; mid 49.4 to 51.2 / 51.1 to 51.9 and 49.6 to 50.3 / 50.2 to 51.3; long 200 MBd 51.5 to 53.0 / 52.0 to 53.3; long 400 MBd fails (target 45 dB) | `make test` (`model_startup`, failing on long 400 MBd) |
 | The same start-ups: slicer SNR (model / twin / MMSE bound) | short 36.5 to 37.3 / 36.6 to 37.4 / 37.3 to 38.2 dB; mid 32.8 to 35.2 / 32.8 to 35.2 / 33.8 to 36.0 dB; long 200 MBd 30.8 to 31.7 / 30.9 to 31.7 / 31.7 to 32.5 dB, no symbol errors in the last 4,000 decisions; long 400 MBd 0.46 to 0.94 of the decisions wrong in the model and the twin | `make test` (`model_startup`, failing on long 400 MBd) |
 | Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair (model / twin / least-squares bound) | short 40.2 to 41.1 / 40.6 to 41.9 / 49.6 to 50.4 dB at 400 MBd and 39.5 to 40.5 / 40.6 to 41.6 / 49.3 to 50.0 at 200; mid 42.4 to 43.9 / 44.0 to 45.2 / 53.8 to 54.5 and 42.3 to 43.3 / 43.2 to 44.2 / 52.7 to 53.5; long 200 MBd 43.9 to 45.5 / 44.9 to 45.7 / 55.1 to 55.9; long 400 MBd 24.4 to 26.2 with the eye never opened (target 45 dB) | `make startup-acceptance` (failing) |
@@ -232,19 +237,19 @@ specification.
 | THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair (model / twin / least-squares bound) | short 40.1 to 40.6 / 40.7 to 41.5 / 49.5 to 50.3 dB at 400 MBd and 39.3 to 40.9 / 40.4 to 41.5 / 49.1 to 49.9 at 200; mid 42.3 to 43.5 / 44.0 to 45.6 / 53.7 to 54.4 and 42.4 to 43.2 / 43.1 to 43.8 / 52.6 to 53.4; long 200 MBd 43.9 to 45.3 / 44.5 to 45.2 / 55.0 to 55.8; long 400 MBd 24.1 to 25.6 with the eye never opened (target 45 dB) | `make startup-acceptance-thp` (failing) |
 | The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry | short 36.2 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB at 400 MBd, 0 to 2 errors, and 36.4 to 36.8 / 36.6 to 37.0 / 37.9 to 38.1 at 200, 0 to 3; mid 32.5 to 33.4 / 32.6 to 33.5 / 33.7 to 34.6, 9 to 34, and 34.0 to 34.9 / 34.1 to 34.8 / 35.2 to 36.0, 3 to 6; long 200 MBd 30.5 to 31.4 / 30.7 to 31.5 / 31.7 to 32.4, 90 to 323; every case in TRACK at symbol 188,936 | `make startup-acceptance-thp` (failing) |
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
-| Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 beats after lock | `make test` (`top_track_ppm`) |
+| Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
-| Long run at 100 ppm with raised noise and a changing offset | phase within 2 codes, 15 to 21 symbol errors per 32,768 beats from the noise, not growing | `make test` (`top_track_drift_long`) |
+| Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` in each of eight 8,192-beat intervals, the sampling position inside a 16-code range; 15 to 21 symbol errors per 32,768 decisions from the noise, printed with no bound | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,167 of 1,167 lines, 644 of 646 branches | `make COVERAGE=1 test`, `make coverage` |
 | Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,252 of 1,252 lines, 690 of 692 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 29 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 924 of 937, THP 946 of 965; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
-| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` 4,202 beats after the swap, TRACK again 184,688 beats after it, MSE 0.046 to 0.058 after the retrain (the good set 0.038 to 0.043) | `make test` (`top_bad_set_retrain`) |
-| Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, MSE 0.36 to 0.39 level squared, `DIVERGE` and retrain 32,906 beats after the offset at 400 MBd (33,007 at 200 MBd) | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
-| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in 8,192, SNR 32.6 to 33.5 dB | `make test` (`top_track_step_unaided`) |
-| Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the 8,192 beats after | `make test` (`top_track_step_after_cancel`) |
+| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
+| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 32.6 to 33.5 dB, printed | `make test` (`top_track_step_unaided`) |
+| Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size (DFE build), worst setup slack | +140.6 ps, 210,701 cells, 26,251 um2 | `make synth UNIT=sec_slicer` |
@@ -342,8 +347,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   propagation sets in at that SNR, so the 10 % limit of `model_startup`
   cannot be met on that case by any set of this structure. Those reset
   values were not adopted, because they move every start-up by 81,920 beats
-  and do not meet the target either. An RTL start-up at full size,
-  bit-exact against the model into TRACK, has not been run.
+  and do not meet the target either. The full-size figures come from the
+  model alone. The only RTL start-up at full size is the linked mid-cable
+  run at 400 MBd (`top_link_mid_400_full`, below), which reaches TRACK
+  bit-exact against the model but measures no cancellation.
 - With the echo set from our own transmit level through 10 dB of front-end
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
@@ -432,6 +439,24 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   run at 39,925 cells were killed in detailed routing when the machine ran
   out of memory with other jobs beside it (11 GB peak for the sec_txhist
   router).
+- The THP build runs at the top level at reduced size only (64 echo and 32
+  NEXT taps), and several requirements are exercised at the top level in
+  the DFE build alone: tracking at 100 ppm and phase steps while converged
+  (`top_track_*`), a clip burst freezing adaptation and one during a swap
+  (`top_clip_adapt`, `top_clip_swap`), a bad set written over MM and the
+  retrain after it (`top_bad_set_retrain`), a phase step right after echo
+  convergence (`top_track_step_after_cancel`), reset alone in mid-traffic
+  with an access in its first cycle (`top_reset_mid`), the reflection
+  snapshot (`top_diag_reflections_full`), the SNR and clip counters
+  (`top_counters`), the clip, cadence and overflow interrupt sources
+  (`top_irq_overflow`), and the latency with snapshots sent under
+  diagnostics backpressure (`top_impulse_diag_400`, `top_impulse_diag_200`).
+  No top-level test of the THP build applies a frequency offset or a phase
+  step while converged.
+- `top_startup_mid_400` prints its TRACK symbol errors, MSE and SNR
+  without a bound. It shows the RTL equal to the model through the whole
+  start-up and every phase at its length, but not that the slave decides
+  well in TRACK.
 - The THP build's whole-block synthesis was killed when the machine ran out
   of memory, so its row predates this release's changes, and the gate-level
   runs cover the DFE build only.
