@@ -288,8 +288,7 @@ Top-level tests
    * - top_thp_frozen_{short,mid,long}_{400,200},
        top_thp_impulse_400, top_thp_impulse_200
      - THP build with the partner precoding, three cables, both rates, and
-       the latency with skew and MM bursts. No snapshot runs beside the
-       impulses in the THP build
+       the latency with skew and MM bursts
      - in place
    * - top_thp_wrap, top_thp_random_init, top_thp_swap_precoder,
        top_thp_fext_wrap
@@ -316,13 +315,16 @@ Top-level tests
        compared with the floating-point twin (``dv.model.fext_track``)
        against the bound given below
      - in place; top_thp_fext_track_long failing (known issue)
-   * - top_thp_reset_req, top_thp_diag_capture_400, top_thp_irq_events,
-       top_thp_irq_timing
+   * - top_thp_reset_req, top_thp_reset_mid, top_thp_diag_capture_400,
+       top_thp_impulse_diag_400, top_thp_impulse_diag_200,
+       top_thp_irq_events, top_thp_irq_timing
      - the DFE-build tests of the same names without ``thp_``, run on the
-       THP build so its ``reset_req``, ``irq``, diagnostics stream and
-       ``retrain_req`` ports and its timing overflow move as well, with the
-       testbench as the software of both ends in EXCHANGE as above, and
-       ``IRQ_STATUS.SET_READY`` checked in the timing run
+       THP build so its reset, ``reset_req``, ``irq``, diagnostics stream and
+       ``retrain_req`` ports and its timing overflow move as well. The
+       latency is measured again with snapshots sent beside the impulses.
+       The interrupt runs take the testbench as the software of both ends
+       in EXCHANGE as above, and the timing run checks
+       ``IRQ_STATUS.SET_READY``
      - in place
    * - top_diag_capture_{400,200}, top_impulse_diag_{400,200}
      - snapshots of every pair, first tap, count and ``empty`` value under

@@ -36,7 +36,8 @@ thp-cases:
 # DFE-build tests run again on the THP build, for the management, interrupt
 # and diagnostics paths the precoder tests leave idle. Each runs in its own
 # folder because its trace has the same name as the DFE build's.
-TOP_TESTS_THP_SHARED := reset_req diag_capture_400 irq_events irq_timing
+TOP_TESTS_THP_SHARED := reset_req diag_capture_400 irq_events irq_timing impulse_diag_400 impulse_diag_200 \
+                        reset_mid
 TESTS += $(addprefix top_thp_,$(TOP_TESTS_THP_SHARED))
 THP_SHARED_OUT := $(TB_OUT)/thp_shared
 

@@ -203,7 +203,7 @@ specification.
 | Sample-to-decision latency, both rates, skewed bulk delays with the latest pair on each of the four pairs (one skew pattern at full size) | 12 cycles + 8 symbols (20 cycles at 400 MBd, 28 at 200 MBd), identical in every run | `make test` (`top_impulse_400`, `top_impulse_200`, `top_impulse_400_full`) |
 | Frozen-coefficient decisions against the model, full size, mid cable, 400 MBd | exact | `make test` (`top_frozen_mid_400_full`) |
 | Sample-to-decision latency with snapshots and diagnostics backpressure beside the MM bursts, both rates | 12 cycles + 8 symbols | `make test` (`top_impulse_diag_400`, `top_impulse_diag_200`) |
-| THP build latency with skew and MM bursts, both rates (no snapshot runs beside it, so the diagnostics sink's backpressure meets no packet) | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`) |
+| THP build latency with skew and MM bursts, both rates, and with snapshots under diagnostics backpressure beside them | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`, `top_thp_impulse_diag_400`, `top_thp_impulse_diag_200`) |
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
 | Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
@@ -224,9 +224,9 @@ specification.
 | Pair monitors (raw power, residual power, MSE) at every `MSE_CFG.LEAK`: each step lands A + ((x * 2^8 - A) >>> LEAK) exactly for any 39-bit average and 31-bit square, so no average wraps; MSE reads min(M >>> 8, 2^24 - 1); all are 0 after a clear | proved, unbounded | `make formal` (`sec_train_monitor`, one task per leak value) |
 | Timing lock average: S + z - (S >>> 10) lands exactly | proved, unbounded | `make formal` (`sec_saturation` `timing`) |
 | Every formal task on one core | 1,062 s on a shared machine | `make formal` |
-| Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model | `make test` (`top_diag_reflections_full`) |
+| Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model (the check allows one tap) | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
-| Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
+| Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering (bound below 0.5), x5.6 without (bound above 1.5) | `make test` (`model_filtered`) |
 | THP build start-up and 16,000 TRACK beats on the mid cable at 400 MBd, FEXT adapting on the rebuilt partner sequence with 98.5 % of TRACK decisions seeing a wrapped aggressor: trace against the model, and the FEXT residual over the last 8,012 TRACK decisions against its bound from the float twin | exact; -27.7, -27.4, -26.7 and -25.3 dB against bounds of -24.3, -24.6, -23.7 and -22.5 dB | `make test` (`top_thp_fext_track`) |
 | FEXT left by the least-squares set, long cable at 400 MBd (partner tap 1 of 1.44, 49.6 % of symbols wrapped), dB below the FEXT: rebuilt operand from lag 4 with tables on u (bit-accurate / twin), u at every lag, rebuilt operand from lag 4 only | -26.9 / -27.4, -26.4, -0.8 | `make test` (`thp_rebuild_residual`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle, printed with no bound (the test checks the order of the answers) | `make test` (`csr_mixed`) |
@@ -445,18 +445,22 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   (`top_track_*`), a clip burst freezing adaptation and one during a swap
   (`top_clip_adapt`, `top_clip_swap`), a bad set written over MM and the
   retrain after it (`top_bad_set_retrain`), a phase step right after echo
-  convergence (`top_track_step_after_cancel`), reset alone in mid-traffic
-  with an access in its first cycle (`top_reset_mid`), the reflection
-  snapshot (`top_diag_reflections_full`), the SNR and clip counters
-  (`top_counters`), the clip, cadence and overflow interrupt sources
-  (`top_irq_overflow`), and the latency with snapshots sent under
-  diagnostics backpressure (`top_impulse_diag_400`, `top_impulse_diag_200`).
+  convergence (`top_track_step_after_cancel`), the reflection snapshot
+  (`top_diag_reflections_full`), the SNR and clip counters (`top_counters`)
+  and the clip, cadence and overflow interrupt sources (`top_irq_overflow`).
   No top-level test of the THP build applies a frequency offset or a phase
-  step while converged.
+  step while converged. `top_counters` and `top_clip_adapt` do not carry
+  over as they stand, because their expected MSE and write answers assume
+  the DFE build's frozen sets.
 - `top_startup_mid_400` prints its TRACK symbol errors, MSE and SNR
   without a bound. It shows the RTL equal to the model through the whole
   start-up and every phase at its length, but not that the slave decides
   well in TRACK.
+- The trace check compares the `irq` pin only in a run where it changes at
+  least once. A run in which `irq` stays low writes no `irq` record, and the
+  checker then skips the comparison, so an interrupt that the model expects
+  and the RTL never raises is caught there only by the testbench's own
+  `irq` checks.
 - The THP build's whole-block synthesis was killed when the machine ran out
   of memory, so its row predates this release's changes, and the gate-level
   runs cover the DFE build only.
