@@ -218,7 +218,8 @@ Top-level tests
      - in place
    * - top_reset_mid, top_reset_req
      - reset alone in mid-traffic, ``reset_req`` in mid-burst followed by
-       reset, an access in the first cycle after each
+       reset, and a command issued as each reset ends. ``top_reset_mid``
+       checks that its command is taken in the first cycle after reset
      - in place
    * - top_random_init
      - a run from random initial state matches the model from ``SEC_FLUSH``
