@@ -122,7 +122,7 @@ Unit tests
 
 Each unit testbench registers its tests under the names below. Names ending
 in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
-``-Wall`` and slang on the unit alone.
+``-Wall`` on the unit alone (``timing_lint`` runs slang as well).
 
 .. list-table::
    :header-rows: 1
