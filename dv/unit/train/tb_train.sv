@@ -29,9 +29,11 @@ module tb_train;
   reg  [                 23:0] cfg_mse_div = '0;
   reg  [                 19:0] cfg_div_count = '0;
   reg  [                  3:0] cfg_mse_leak = '0;
+  reg  [                 19:0] cfg_lock_limit = '0;
   reg                          cmd_start = 1'b0;
   reg                          cmd_halt = 1'b0;
   reg                          swap_pending = 1'b0;
+  reg                          timing_lock = 1'b0;
   reg                          ing_valid = 1'b0;
   reg  [PAIRS*`SEC_TRIM_W-1:0] ing_sample = '0;
   reg                          res_valid = 1'b0;
@@ -67,12 +69,12 @@ module tb_train;
       .cfg_mse_eq      (cfg_mse_eq),
       .cfg_mse_div     (cfg_mse_div),
       .cfg_div_count   (cfg_div_count),
-      .cfg_lock_limit  (20'd0),
+      .cfg_lock_limit  (cfg_lock_limit),
       .cfg_mse_leak    (cfg_mse_leak),
       .cmd_start       (cmd_start),
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
-      .timing_lock     (1'b0),
+      .timing_lock     (timing_lock),
       .ing_valid       (ing_valid),
       .ing_sample      (ing_sample),
       .res_valid       (res_valid),
@@ -109,7 +111,7 @@ module tb_train;
   integer                        got;
   string                         tag;
   reg [31:0] k_cancel, k_equalize, k_gear0, k_gear1, k_gear2, k_check, k_eq, k_div, k_count;
-  reg [31:0] k_leak, k_flags;
+  reg [31:0] k_leak, k_flags, k_lock;
   reg [31:0] c_ctl;
   reg [255:0] word_mse, word_snr, word_raw, word_res;
 
@@ -189,7 +191,7 @@ module tb_train;
       while (got == 1 && tag == "K") begin
         got = $fscanf(
             fd,
-            "%h %h %h %h %h %h %h %h %h %h %h",
+            "%h %h %h %h %h %h %h %h %h %h %h %h",
             k_cancel,
             k_equalize,
             k_gear0,
@@ -200,9 +202,10 @@ module tb_train;
             k_div,
             k_count,
             k_leak,
-            k_flags
+            k_flags,
+            k_lock
         );
-        if (got != 11) $fatal(1, "bad configuration before cycle %0d", cycle);
+        if (got != 12) $fatal(1, "bad configuration before cycle %0d", cycle);
         cfg_cancel_len   = k_cancel[19:0];
         cfg_equalize_len = k_equalize[19:0];
         cfg_gear_len     = {k_gear2[19:0], k_gear1[19:0], k_gear0[19:0]};
@@ -211,6 +214,7 @@ module tb_train;
         cfg_mse_div      = k_div[23:0];
         cfg_div_count    = k_count[19:0];
         cfg_mse_leak     = k_leak[3:0];
+        cfg_lock_limit   = k_lock[19:0];
         cfg_rate         = k_flags[0];
         cfg_master       = k_flags[1];
         cfg_auto_start   = k_flags[2];
@@ -238,6 +242,7 @@ module tb_train;
       ing_valid      = c_ctl[5];
       res_valid      = c_ctl[6];
       slc_valid      = c_ctl[7];
+      timing_lock    = c_ctl[8];
       #0.1;
       compare();
       cycle = cycle + 1;

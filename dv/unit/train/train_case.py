@@ -43,6 +43,8 @@ class Bench:
         self.swap = 0
         self.start_next = 0
         self.halt_next = 0
+        self.lock = 0
+        self.lock_chance = None
         self.amp = {"raw": 3000, "res": 8, "err": 16}
         self.fixed = {}
         self.policy = None
@@ -106,6 +108,10 @@ class Bench:
         inp = Inputs(reset=reset, sample_valid=valid, swap_pending=self.swap,
                      cmd_start=self.start_next, cmd_halt=self.halt_next)
         self.start_next = self.halt_next = 0
+        if self.lock_chance is None:
+            inp.timing_lock = self.lock
+        else:
+            inp.timing_lock = int(self.rng.random() < self.lock_chance)
         inp.ing_valid = self._stream(ING_LAT)
         inp.res_valid = self._stream(RES_LAT)
         inp.slc_valid = self._stream(SLC_LAT)
@@ -146,15 +152,15 @@ class Bench:
         if cfg_words != self.written_cfg:
             flags = (self.cfg.rate | self.cfg.master << 1 | self.cfg.auto_start << 2 |
                      self.cfg.auto_retrain << 3)
-            self.lines.append("K %x %x %x %x %x %x %x %x %x %x %x" % (
+            self.lines.append("K %x %x %x %x %x %x %x %x %x %x %x %x" % (
                 self.cfg.cancel_len, self.cfg.equalize_len, self.cfg.gear_len_0,
                 self.cfg.gear_len_1, self.cfg.gear_len_2,
                 self.cfg.cancel_check, self.cfg.mse_eq, self.cfg.mse_div, self.cfg.div_count,
-                self.cfg.mse_leak, flags))
+                self.cfg.mse_leak, flags, self.cfg.lock_limit))
             self.written_cfg = cfg_words
         ctl = (inp.reset | inp.sample_valid << 1 | inp.cmd_start << 2 | inp.cmd_halt << 3 |
                inp.swap_pending << 4 | inp.ing_valid << 5 | inp.res_valid << 6 |
-               inp.slc_valid << 7)
+               inp.slc_valid << 7 | inp.timing_lock << 8)
 
         # The first cycle shows registers from before the first reset
         shown = self.ref.shown
@@ -370,7 +376,67 @@ def case_diverge(bench):
         raise SystemExit(f"case generation: carried-over divergence after {waited} symbols")
     bench.run(40)
     bench.set(mse_eq=0x400, mse_div=0x4000, div_count=40, mse_leak=4)
+    case_lock_limit(bench)
     bench.need("TRACK:diverge", "TRACK>INIT", "TRACK>IDLE", "diverge")
+
+
+def until_unlocked(bench, beats, what):
+    """Runs a slave in TRACK with timing_lock low until it diverges, which
+    must come on exactly the given beat."""
+    bench.lock = 0
+    count = 0
+    while not bench.ref.shown.diverge:
+        if count > beats + 40:
+            raise SystemExit(f"case generation: no divergence {what}")
+        count += bench.next_is_beat()
+        bench.step()
+    if count != beats:
+        raise SystemExit(f"case generation: divergence {what} after {count} beats")
+    bench.run(40)
+
+
+def steady(bench, cycles, what):
+    restarts = len(bench.ref.restart_reasons)
+    bench.run(cycles)
+    if len(bench.ref.restart_reasons) != restarts or bench.ref.shown.state != TRACK:
+        raise SystemExit(f"case generation: TRACK left {what}")
+
+
+def case_lock_limit(bench):
+    # Lock count of a slave in TRACK, with the MSE well below its threshold
+    bench.policy = converging
+    bench.fixed = {}
+    bench.set(master=0, auto_retrain=1, lock_limit=100)
+    bench.lock = 1
+    bench.start()
+    bench.run(2)
+    bench.run_to_state(TRACK)
+
+    # A locked beat clears the count, so short gaps in lock never reach it
+    bench.lock_chance = 0.9
+    steady(bench, 3000, "while lock came and went")
+    bench.lock_chance = None
+    until_unlocked(bench, 100, "at LOCK_LIMIT")
+
+    # A master never counts, and the count starts when MASTER clears
+    bench.set(master=1)
+    bench.lock = 1
+    bench.run_to_state(TRACK)
+    bench.lock = 0
+    steady(bench, 600, "on a master without lock")
+    bench.set(master=0)
+    until_unlocked(bench, 100, "after MASTER cleared")
+
+    # A limit of 0 turns the count off, and a count already past a lowered
+    # limit reaches it on the next beat without lock
+    bench.set(lock_limit=0)
+    bench.lock = 1
+    bench.run_to_state(TRACK)
+    bench.lock = 0
+    steady(bench, 600, "with LOCK_LIMIT 0")
+    bench.set(lock_limit=50)
+    until_unlocked(bench, 1, "at a lowered LOCK_LIMIT")
+    bench.set(lock_limit=0)
 
 
 def case_rate(bench):
@@ -600,7 +666,8 @@ def case_unit(bench, cycles=150000):
     while bench.cycle < cycles:
         roll = rng.random()
         if roll < 0.003:
-            name = rng.choice(CFG_FIELDS)
+            # The lock count has its own scenario, with timing_lock driven
+            name = rng.choice([name for name in CFG_FIELDS if name != "lock_limit"])
             value = {
                 "rate": rng.random() < 0.3, "master": rng.randint(0, 1),
                 "auto_start": rng.randint(0, 1), "auto_retrain": rng.random() < 0.8,

@@ -29,6 +29,7 @@ CANCEL_LAND = sec("CANCEL_MON_LAND") - sec("ING_LAT") - 1
 TRIM_W = sec("TRIM_W")
 RES_W = sec("RES_W")
 ERR_W = sec("ERR_W")
+UNLOCKED_MAX = (1 << 20) - 1
 
 # SNR_p follows MSE_p by this many cycles, the pipeline of the design
 SNR_LAG = 2
@@ -65,6 +66,7 @@ class Config:
     mse_div: int = 0x4000
     div_count: int = 0x1000
     mse_leak: int = 0xA
+    lock_limit: int = 0
 
 
 @dataclass
@@ -80,6 +82,7 @@ class Inputs:
     res: list = field(default_factory=lambda: [0] * PAIRS)
     slc_valid: int = 0
     err: list = field(default_factory=lambda: [0] * PAIRS)
+    timing_lock: int = 0
 
 
 @dataclass
@@ -125,6 +128,7 @@ class TrainRef:
         self.raw_avg = [0] * PAIRS
         self.res_avg = [0] * PAIRS
         self.run = [0] * PAIRS
+        self.unlocked = 0
         self.samples = []          # t_p(j) not yet matched with r_p(j)
         self.landing = []          # (cycle, kind, values)
         self.landed_m = False
@@ -194,6 +198,20 @@ class TrainRef:
                     self.run[p] = 0
         return hit
 
+    def _unlocked(self, cfg, inp, state):
+        """The lock count of a slave in TRACK, true on the beat that reaches LOCK_LIMIT."""
+        if state != TRACK or cfg.master:
+            self.unlocked = 0
+            return False
+        if not inp.sample_valid:
+            return False
+        if inp.timing_lock:
+            self.unlocked = 0
+            return False
+        hit = cfg.lock_limit != 0 and self.unlocked + 1 >= cfg.lock_limit
+        self.unlocked = min(self.unlocked + 1, UNLOCKED_MAX)
+        return hit
+
     def step(self, cfg, inp):
         shown = self.shown
         state = shown.state
@@ -208,6 +226,7 @@ class TrainRef:
 
         self._take(cfg, inp, state)
         diverged = self._divergence(cfg, state)
+        unlocked = self._unlocked(cfg, inp, state)
 
         beat = bool(inp.sample_valid)
         timed = state in (INIT, CANCEL, QUIET, EQUALIZE)
@@ -219,7 +238,7 @@ class TrainRef:
         equalize_ok = all(m < cfg.mse_eq for m in self._mse())
         fail = last and ((state == CANCEL and not cancel_ok) or
                          (state == EQUALIZE and not equalize_ok))
-        diverge = state == TRACK and not self.deferred and diverged
+        diverge = state == TRACK and not self.deferred and (diverged or unlocked)
         rate = (cfg.rate != self.prev_rate and state != IDLE and not self.deferred)
         self.prev_rate = cfg.rate
         wanted = fail or diverge or rate or self.deferred
