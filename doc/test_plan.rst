@@ -66,7 +66,9 @@ Unit tests
      - in place
    * - sec_train
      - phase order for master and slave, QUIET turn, CANCEL ratio check,
-       MSE checks, divergence, rate change forcing a retrain, a retrain
+       MSE checks, divergence, the slave's lock count against
+       ``LOCK_LIMIT`` (cleared by lock and by ``MASTER``, off at 0, a lowered
+       limit), rate change forcing a retrain, a retrain
        deferred by a swap, every monitor and SNR value each cycle, residuals
        below the floor of an average without fraction bits
      - in place
