@@ -180,8 +180,16 @@ drawn with `DRAW_MATCH='rebuilt|REBUILT|lag4'`. Two of them needed a test
 that reaches the mutated line. m077 is killed by `thp_fext_wired_200`,
 because the 400 MBd case never takes its branch, and m078 by
 `thp_fext_wired_update_400`, which rewrites lag 4 through the group port
-while decisions run. The table holds 75 rows: 67 active, 4 proved
-equivalent, 2 waived and 2 pending (m071 and m073).
+while decisions run. Rows m079 to m096 were written by hand, on behaviour
+that no drawn row reached: the lock detector's eye check and doubled window,
+the lock and MSE divergence counts, the clip hold, the diagnostics framing
+and ready window, the cadence check, the interrupt enables and clip counters,
+the armed precoder swap, EXCHANGE, the slicer term, the THP carry-save tree,
+the write hold's hazard and the echo swap mark. Only m082 (the lock count
+compared one beat late) survived at first, because the train testbench held
+`LOCK_LIMIT` at 0, and `train_diverge_400` now runs the lock count. The table
+holds 93 rows: 85 active, 4 proved equivalent, 2 waived and 2 pending (m071
+and m073).
 
 Lint waivers are kept in `rtl/lint/waivers.vlt` and in the Makefile, each
 with its reason. Before placement, synthesis times the data paths only,
@@ -405,6 +413,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the multipliers does not finish, and rest on the 16-bit operand width. The
   diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
   derived from the proved stall bound and checked in simulation only.
+- The diagnostics tests require a beat after two cycles of ready, but never
+  a beat whose only ready came two cycles before. A source that loads on the
+  current ready alone, and so leaves the allowance cycle unused, passes
+  `diag_unit_400`. The specification allows such a source, so it is not a
+  mutant row.
 - Mutant m073 (the rebuild's 200 MBd tail read from `history_next`)
   survives `thp_rebuild_400` and `thp_rebuild_200`, because at 200 MBd the
   tail is formed between decisions. The miter in
