@@ -182,8 +182,8 @@ because the 400 MBd case never takes its branch, and m078 by
 `thp_fext_wired_update_400`, which rewrites lag 4 through the group port
 while decisions run. Rows m079 to m096 were written by hand, on behaviour
 that no drawn row reached: the lock detector's eye check and doubled window,
-the lock and MSE divergence counts, the clip hold, the diagnostics framing
-and ready window, the cadence check, the interrupt enables and clip counters,
+the lock and MSE divergence counts, the clip hold, the diagnostics framing,
+the cadence check, the interrupt enables and clip counters,
 the armed precoder swap, EXCHANGE, the slicer term, the THP carry-save tree,
 the write hold's hazard and the echo swap mark. Only m082 (the lock count
 compared one beat late) survived at first, because the train testbench held
