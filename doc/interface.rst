@@ -2626,8 +2626,11 @@ Where requests meet
 Unit boundaries
 ---------------
 
-The units sit in ``sec_top`` and talk over the signals below. Every value is
-registered at the unit boundary and carries the valid of its beat. A cycle
+The units sit in ``sec_top`` and talk over the signals below. The echo and
+NEXT replicas are two instances of one module, sec_replica, which differ only
+in their chain count (4 pairs or 12 paths), tap count and coefficient window.
+Every value is registered at the unit boundary and carries the valid of its
+beat. A cycle
 is given relative to ``T0(j)``, the cycle of beat j. At 200 MBd the same
 cycle offsets hold, and a unit that needs the beat before or after uses the
 regular cadence to find it, so every internal alignment assumes the cadence
@@ -2648,12 +2651,12 @@ is regular.
      - ``t_p(j)`` (4 x 14 bits) and clip flags of aligned index j
    * - ``txh_valid``, ``txh_echo_sym``, ``txh_next_sym``
      - sec_txhist
-     - sec_echo, sec_next
+     - sec_replica (``u_echo``, ``u_next``)
      - T0(j) - 2
      - the symbol ``a_q(j - 8 - A_p)`` each chain absorbs for output j
        (echo: q = p; NEXT path 3p+s: q = aggressor s of p)
    * - ``echo_replica``, ``next_replica``
-     - sec_echo, sec_next
+     - sec_replica (``u_echo``, ``u_next``)
      - sec_ffe
      - T0(j) + 2
      - chain outputs for index j (4 x 31 bits, 12 x 29 bits)
@@ -2802,12 +2805,12 @@ Adaptation, training and diagnostics talk over these signals:
      - group and lag of the regressor read for sample j
    * - ``*_grp_index``
      - sec_adapt
-     - sec_echo, sec_next, sec_fext
+     - sec_replica (``u_echo``, ``u_next``), sec_fext
      - G + 1
      - group read, every sample or decision
    * - ``*_grp_wr_en``, ``*_grp_wr_index``, ``*_grp_wr_data``
      - sec_adapt
-     - sec_echo, sec_next, sec_fext
+     - sec_replica (``u_echo``, ``u_next``), sec_fext
      - G + 3, or INIT
      - group write, one enable per chain
    * - ``ffe_upd_en``, ``ffe_upd_negative``, ``dfe_upd_en``,

@@ -12,8 +12,7 @@ rtl/sec_csr_reply.v
 rtl/sec_csr_stage.v
 rtl/sec_ingress.v
 rtl/sec_txhist.v
-rtl/sec_echo.v
-rtl/sec_next.v
+rtl/sec_replica.v
 rtl/sec_cancel_chain.v
 rtl/sec_cancel_tap.v
 rtl/sec_ffe.v

@@ -1,7 +1,7 @@
 // Senecio-EC top level: one four-pair port.
 //
 // The receive path runs sec_ingress, the echo and NEXT replicas from
-// sec_txhist through sec_echo and sec_next, then sec_ffe, sec_fext and
+// sec_txhist (two instances of sec_replica), then sec_ffe, sec_fext and
 // sec_slicer. sec_csr owns the management port, the coefficient bus and the
 // swap. sec_train sequences start-up and sec_adapt updates every live bank
 // from it. Timing recovery and diagnostics are not connected yet, so their
@@ -417,17 +417,20 @@ module sec_top #(
       .rgr_next     (rgr_next)
   );
 
-  sec_echo #(
-      .TAPS     (ECHO_TAPS),
-      .SYM_W    (SYM_W),
-      .SUM_W    (ECHO_SUM_W),
-      .SWAP_SPAN(SWAP_SPAN)
+  sec_replica #(
+      .CHAINS    (`SEC_PAIRS),
+      .TAPS      (ECHO_TAPS),
+      .SYM_W     (SYM_W),
+      .SUM_W     (ECHO_SUM_W),
+      .SWAP_SPAN (SWAP_SPAN),
+      .WIN_BASE  (`SEC_OFS_ECHO),
+      .WIN_STRIDE(`SEC_ECHO_TAPS)
   ) u_echo (
       .clk          (clk),
       .reset        (reset),
       .cfg_rate     (cfg_rate),
       .txh_valid    (txh_valid),
-      .txh_echo_sym (txh_echo_sym),
+      .txh_sym      (txh_echo_sym),
       .swap_mark    (swap_mark),
       .swap_class   (swap_class),
       .coef_wr_valid(coef_wr_valid),
@@ -443,21 +446,24 @@ module sec_top #(
       .grp_wr_en    (echo_grp_wr_en),
       .grp_wr_index (echo_grp_wr_index),
       .grp_wr_data  (echo_grp_wr_data),
-      .echo_valid   (echo_valid),
-      .echo_replica (echo_replica)
+      .replica_valid(echo_valid),
+      .replica      (echo_replica)
   );
 
-  sec_next #(
-      .TAPS     (NEXT_TAPS),
-      .SYM_W    (SYM_W),
-      .SUM_W    (NEXT_SUM_W),
-      .SWAP_SPAN(SWAP_SPAN)
+  sec_replica #(
+      .CHAINS    (`SEC_PATHS),
+      .TAPS      (NEXT_TAPS),
+      .SYM_W     (SYM_W),
+      .SUM_W     (NEXT_SUM_W),
+      .SWAP_SPAN (SWAP_SPAN),
+      .WIN_BASE  (`SEC_OFS_NEXT),
+      .WIN_STRIDE(`SEC_NEXT_TAPS)
   ) u_next (
       .clk          (clk),
       .reset        (reset),
       .cfg_rate     (cfg_rate),
       .txh_valid    (txh_valid),
-      .txh_next_sym (txh_next_sym),
+      .txh_sym      (txh_next_sym),
       .swap_mark    (swap_mark),
       .swap_class   (swap_class),
       .coef_wr_valid(coef_wr_valid),
@@ -473,8 +479,8 @@ module sec_top #(
       .grp_wr_en    (next_grp_wr_en),
       .grp_wr_index (next_grp_wr_index),
       .grp_wr_data  (next_grp_wr_data),
-      .next_valid   (next_valid),
-      .next_replica (next_replica)
+      .replica_valid(next_valid),
+      .replica      (next_replica)
   );
 
   sec_ffe #(

@@ -1,4 +1,5 @@
-// Canceller chain testbench, run through sec_echo or sec_next
+// Canceller chain testbench, run through sec_replica as the echo (UNIT 0) or
+// NEXT (UNIT 1) replica
 
 `include "sec_defs.vh"
 
@@ -51,71 +52,39 @@ module tb_cancel_chain;
 
   always #1.25 clk = !clk;
 
-  generate
-    if (UNIT == 0) begin : g_echo
-      sec_echo #(
-          .TAPS       (TAPS),
-          .SYM_W      (SYM_W),
-          .SUM_W      (SUM_W),
-          .SWAP_SPAN  (SWAP_SPAN),
-          .PRODUCT_REG(PRODUCT_REG)
-      ) dut (
-          .clk          (clk),
-          .reset        (reset),
-          .cfg_rate     (cfg_rate),
-          .txh_valid    (txh_valid),
-          .txh_echo_sym (txh_sym),
-          .swap_mark    (swap_mark),
-          .swap_class   (swap_class),
-          .coef_wr_valid(coef_wr_valid),
-          .coef_wr_addr (coef_wr_addr),
-          .coef_wr_data (coef_wr_data),
-          .coef_wr_mask (coef_wr_mask),
-          .coef_rd_valid(coef_rd_valid),
-          .coef_rd_bank (coef_rd_bank),
-          .coef_rd_addr (coef_rd_addr),
-          .coef_rd_data (coef_rd_data),
-          .grp_index    (grp_index),
-          .grp_rd_data  (grp_rd_data),
-          .grp_wr_en    (grp_wr_en),
-          .grp_wr_index (grp_wr_index),
-          .grp_wr_data  (grp_wr_data),
-          .echo_valid   (out_valid),
-          .echo_replica (out_replica)
-      );
-    end else begin : g_next
-      sec_next #(
-          .TAPS       (TAPS),
-          .SYM_W      (SYM_W),
-          .SUM_W      (SUM_W),
-          .SWAP_SPAN  (SWAP_SPAN),
-          .PRODUCT_REG(PRODUCT_REG)
-      ) dut (
-          .clk          (clk),
-          .reset        (reset),
-          .cfg_rate     (cfg_rate),
-          .txh_valid    (txh_valid),
-          .txh_next_sym (txh_sym),
-          .swap_mark    (swap_mark),
-          .swap_class   (swap_class),
-          .coef_wr_valid(coef_wr_valid),
-          .coef_wr_addr (coef_wr_addr),
-          .coef_wr_data (coef_wr_data),
-          .coef_wr_mask (coef_wr_mask),
-          .coef_rd_valid(coef_rd_valid),
-          .coef_rd_bank (coef_rd_bank),
-          .coef_rd_addr (coef_rd_addr),
-          .coef_rd_data (coef_rd_data),
-          .grp_index    (grp_index),
-          .grp_rd_data  (grp_rd_data),
-          .grp_wr_en    (grp_wr_en),
-          .grp_wr_index (grp_wr_index),
-          .grp_wr_data  (grp_wr_data),
-          .next_valid   (out_valid),
-          .next_replica (out_replica)
-      );
-    end
-  endgenerate
+  sec_replica #(
+      .CHAINS     (CHAINS),
+      .TAPS       (TAPS),
+      .SYM_W      (SYM_W),
+      .SUM_W      (SUM_W),
+      .SWAP_SPAN  (SWAP_SPAN),
+      .WIN_BASE   (BASE),
+      .WIN_STRIDE (STRIDE),
+      .PRODUCT_REG(PRODUCT_REG)
+  ) dut (
+      .clk          (clk),
+      .reset        (reset),
+      .cfg_rate     (cfg_rate),
+      .txh_valid    (txh_valid),
+      .txh_sym      (txh_sym),
+      .swap_mark    (swap_mark),
+      .swap_class   (swap_class),
+      .coef_wr_valid(coef_wr_valid),
+      .coef_wr_addr (coef_wr_addr),
+      .coef_wr_data (coef_wr_data),
+      .coef_wr_mask (coef_wr_mask),
+      .coef_rd_valid(coef_rd_valid),
+      .coef_rd_bank (coef_rd_bank),
+      .coef_rd_addr (coef_rd_addr),
+      .coef_rd_data (coef_rd_data),
+      .grp_index    (grp_index),
+      .grp_rd_data  (grp_rd_data),
+      .grp_wr_en    (grp_wr_en),
+      .grp_wr_index (grp_wr_index),
+      .grp_wr_data  (grp_wr_data),
+      .replica_valid(out_valid),
+      .replica      (out_replica)
+  );
 
   // Reference state
   logic   [LIVE_W-1:0] live_ref            [   CHAINS] [     TAPS];
@@ -616,8 +585,8 @@ module tb_cancel_chain;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_cancel_chain: unit %s, %0d taps, symbol %0d bits, seed %0d",
-             UNIT == 0 ? "sec_echo" : "sec_next", TAPS, SYM_W, seed);
+    $display("tb_cancel_chain: %s replica, %0d taps, symbol %0d bits, seed %0d",
+             UNIT == 0 ? "echo" : "NEXT", TAPS, SYM_W, seed);
     reset      = 1'b1;
     cfg_rate   = 1'b0;
     txh_valid  = 1'b0;

@@ -1,6 +1,6 @@
-# Canceller chain tests, run through sec_echo and sec_next
+# Canceller chain tests, run through sec_replica in its echo and NEXT shapes
 CHAIN_BUILD := $(BUILD)/cancel
-CHAIN_SRC   := rtl/sec_cancel_tap.v rtl/sec_cancel_chain.v rtl/sec_echo.v rtl/sec_next.v \
+CHAIN_SRC   := rtl/sec_cancel_tap.v rtl/sec_cancel_chain.v rtl/sec_replica.v \
                rtl/checkers/sec_cancel_chain_chk.sv dv/unit/chain/tb_cancel_chain.sv
 CHAIN_FLAGS := --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) \
                --x-assign unique --x-initial unique -Irtl --top-module tb_cancel_chain -o tb

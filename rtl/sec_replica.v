@@ -1,24 +1,28 @@
-// Echo replica: one transposed chain per pair, each fed by its own pair's
-// transmit symbol. The chains share the coefficient bus, and their read-back
-// words are merged into one registered result.
+// Echo or NEXT replica: one transposed chain per pair (echo) or per path
+// 3p + s (NEXT), each fed by its own transmit symbol. The chains share the
+// coefficient bus, and their read-back words are merged into one registered
+// result. Chain c decodes the coefficient window WIN_BASE + WIN_STRIDE * c.
 
 `include "sec_defs.vh"
 
-module sec_echo #(
+module sec_replica #(
+    parameter CHAINS      = `SEC_PAIRS,
     parameter TAPS        = `SEC_ECHO_TAPS,
     parameter SYM_W       = `SEC_LEVEL_W,
     parameter SUM_W       = `SEC_ECHO_SUM_W,
     parameter SWAP_SPAN   = `SEC_ECHO_TAPS + `SEC_SWAP_LEAD,
+    parameter WIN_BASE    = `SEC_OFS_ECHO,
+    parameter WIN_STRIDE  = `SEC_ECHO_TAPS,
     parameter PRODUCT_REG = 0
 ) (
     input wire clk,
     input wire reset,
     input wire cfg_rate,
 
-    input wire                        txh_valid,
-    input wire [`SEC_PAIRS*SYM_W-1:0] txh_echo_sym,
-    input wire                        swap_mark,
-    input wire [                 1:0] swap_class,
+    input wire                    txh_valid,
+    input wire [CHAINS*SYM_W-1:0] txh_sym,
+    input wire                    swap_mark,
+    input wire [             1:0] swap_class,
 
     input wire                      coef_wr_valid,
     input wire [`SEC_WIN_OFS_W-1:0] coef_wr_addr,
@@ -30,17 +34,16 @@ module sec_echo #(
     input  wire [`SEC_WIN_OFS_W-1:0] coef_rd_addr,
     output wire [   `SEC_COEF_W-1:0] coef_rd_data,
 
-    input  wire [                                               2:0] grp_index,
-    output wire [`SEC_PAIRS*TAPS/`SEC_UPDATE_GROUPS*`SEC_LIVE_W-1:0] grp_rd_data,
-    input  wire [                                    `SEC_PAIRS-1:0] grp_wr_en,
-    input  wire [                                               2:0] grp_wr_index,
-    input  wire [`SEC_PAIRS*TAPS/`SEC_UPDATE_GROUPS*`SEC_LIVE_W-1:0] grp_wr_data,
+    input  wire [                                           2:0] grp_index,
+    output wire [CHAINS*TAPS/`SEC_UPDATE_GROUPS*`SEC_LIVE_W-1:0] grp_rd_data,
+    input  wire [                                    CHAINS-1:0] grp_wr_en,
+    input  wire [                                           2:0] grp_wr_index,
+    input  wire [CHAINS*TAPS/`SEC_UPDATE_GROUPS*`SEC_LIVE_W-1:0] grp_wr_data,
 
-    output wire                        echo_valid,
-    output wire [`SEC_PAIRS*SUM_W-1:0] echo_replica
+    output wire                    replica_valid,
+    output wire [CHAINS*SUM_W-1:0] replica
 );
 
-  localparam CHAINS = `SEC_PAIRS;
   localparam COEF_W = `SEC_COEF_W;
   localparam GROUP_W = TAPS / `SEC_UPDATE_GROUPS * `SEC_LIVE_W;
 
@@ -60,14 +63,14 @@ module sec_echo #(
           .SYM_W      (SYM_W),
           .SUM_W      (SUM_W),
           .SWAP_SPAN  (SWAP_SPAN),
-          .WIN_BASE   (`SEC_OFS_ECHO + `SEC_ECHO_TAPS * c),
+          .WIN_BASE   (WIN_BASE + WIN_STRIDE * c),
           .PRODUCT_REG(PRODUCT_REG)
       ) u_chain (
           .clk          (clk),
           .reset        (reset),
           .cfg_rate     (cfg_rate),
           .txh_valid    (txh_valid),
-          .txh_sym      (txh_echo_sym[c*SYM_W+:SYM_W]),
+          .txh_sym      (txh_sym[c*SYM_W+:SYM_W]),
           .swap_mark    (chain_mark),
           .coef_wr_valid(coef_wr_valid),
           .coef_wr_addr (coef_wr_addr),
@@ -83,7 +86,7 @@ module sec_echo #(
           .grp_wr_index (grp_wr_index),
           .grp_wr_data  (grp_wr_data[c*GROUP_W+:GROUP_W]),
           .chain_valid  (chain_valid[c]),
-          .chain_sum    (echo_replica[c*SUM_W+:SUM_W])
+          .chain_sum    (replica[c*SUM_W+:SUM_W])
       );
     end
   endgenerate
@@ -101,7 +104,7 @@ module sec_echo #(
 
   always @(posedge clk) rd_data_reg <= rd_data_next;
 
-  assign coef_rd_data = rd_data_reg;
-  assign echo_valid   = chain_valid[0];
+  assign coef_rd_data  = rd_data_reg;
+  assign replica_valid = chain_valid[0];
 
 endmodule

@@ -18,7 +18,7 @@ registers, formats, latency and adaptation timing are specified in
                                  |   one symbol per chain
                                  v
                     +-----------------------+
-                    | sec_echo     sec_next |  4 x 320 and 12 x 128 taps
+                    | u_echo       u_next   |  sec_replica, 4 x 320 and 12 x 128 taps
                     +-----------------------+
                                  |   replicas, ready before their sample
                                  v
