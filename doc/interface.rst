@@ -2630,11 +2630,10 @@ The units sit in ``sec_top`` and talk over the signals below. The echo and
 NEXT replicas are two instances of one module, sec_replica, which differ only
 in their chain count (4 pairs or 12 paths), tap count and coefficient window.
 Every value is registered at the unit boundary and carries the valid of its
-beat. A cycle
-is given relative to ``T0(j)``, the cycle of beat j. At 200 MBd the same
-cycle offsets hold, and a unit that needs the beat before or after uses the
-regular cadence to find it, so every internal alignment assumes the cadence
-is regular.
+beat. A cycle is given relative to ``T0(j)``, the cycle of beat j. At 200 MBd
+the same cycle offsets hold, and a unit that needs the beat before or after
+uses the regular cadence to find it, so every internal alignment assumes the
+cadence is regular.
 
 .. list-table::
    :header-rows: 1
