@@ -7,7 +7,11 @@ module sec_rebuild_miter #(
     input wire clk
 );
 
-  localparam OPERAND_BITS = `SEC_PAIRS * `SEC_FEXT_OPERAND_W;
+  localparam PAIRS = `SEC_PAIRS;
+  localparam THP_W = `SEC_THP_W;
+  localparam ACC_W = `SEC_THP_ACC_W;
+  localparam OPERAND_W = `SEC_FEXT_OPERAND_W;
+  localparam OPERAND_BITS = PAIRS * OPERAND_W;
 
   (* anyseq *) wire reset;
   (* anyseq *) wire cfg_rate;
@@ -21,7 +25,36 @@ module sec_rebuild_miter #(
   wire [OPERAND_BITS-1:0] gold_operand;
   wire [OPERAND_BITS-1:0] gate_operand;
 
+  // State of both copies, brought out by expose in the script
+  wire gold_track;
+  wire gate_track;
+  wire [TAPS*THP_W-1:0] gold_history[0:PAIRS-1];
+  wire [TAPS*THP_W-1:0] gate_history[0:PAIRS-1];
+  wire [OPERAND_W-1:0] gold_operand_held[0:PAIRS-1];
+  wire [OPERAND_W-1:0] gate_operand_held[0:PAIRS-1];
+  wire [ACC_W-1:0] gold_tail_sum[0:PAIRS-1];
+  wire [ACC_W-1:0] gate_tail_sum[0:PAIRS-1];
+  wire [ACC_W-1:0] gold_tail_carry[0:PAIRS-1];
+  wire [ACC_W-1:0] gate_tail_carry[0:PAIRS-1];
+
   sec_fext_rebuild_gold gold (
+      .track_reg    (gold_track),
+      .\g_pair[0].history_reg (gold_history[0]),
+      .\g_pair[0].operand_reg (gold_operand_held[0]),
+      .\g_pair[0].tail_sum_reg (gold_tail_sum[0]),
+      .\g_pair[0].tail_carry_reg (gold_tail_carry[0]),
+      .\g_pair[1].history_reg (gold_history[1]),
+      .\g_pair[1].operand_reg (gold_operand_held[1]),
+      .\g_pair[1].tail_sum_reg (gold_tail_sum[1]),
+      .\g_pair[1].tail_carry_reg (gold_tail_carry[1]),
+      .\g_pair[2].history_reg (gold_history[2]),
+      .\g_pair[2].operand_reg (gold_operand_held[2]),
+      .\g_pair[2].tail_sum_reg (gold_tail_sum[2]),
+      .\g_pair[2].tail_carry_reg (gold_tail_carry[2]),
+      .\g_pair[3].history_reg (gold_history[3]),
+      .\g_pair[3].operand_reg (gold_operand_held[3]),
+      .\g_pair[3].tail_sum_reg (gold_tail_sum[3]),
+      .\g_pair[3].tail_carry_reg (gold_tail_carry[3]),
       .clk          (clk),
       .reset        (reset),
       .cfg_rate     (cfg_rate),
@@ -34,6 +67,23 @@ module sec_rebuild_miter #(
   );
 
   sec_fext_rebuild gate (
+      .track_reg    (gate_track),
+      .\g_pair[0].history_reg (gate_history[0]),
+      .\g_pair[0].operand_reg (gate_operand_held[0]),
+      .\g_pair[0].tail_sum_reg (gate_tail_sum[0]),
+      .\g_pair[0].tail_carry_reg (gate_tail_carry[0]),
+      .\g_pair[1].history_reg (gate_history[1]),
+      .\g_pair[1].operand_reg (gate_operand_held[1]),
+      .\g_pair[1].tail_sum_reg (gate_tail_sum[1]),
+      .\g_pair[1].tail_carry_reg (gate_tail_carry[1]),
+      .\g_pair[2].history_reg (gate_history[2]),
+      .\g_pair[2].operand_reg (gate_operand_held[2]),
+      .\g_pair[2].tail_sum_reg (gate_tail_sum[2]),
+      .\g_pair[2].tail_carry_reg (gate_tail_carry[2]),
+      .\g_pair[3].history_reg (gate_history[3]),
+      .\g_pair[3].operand_reg (gate_operand_held[3]),
+      .\g_pair[3].tail_sum_reg (gate_tail_sum[3]),
+      .\g_pair[3].tail_carry_reg (gate_tail_carry[3]),
       .clk          (clk),
       .reset        (reset),
       .cfg_rate     (cfg_rate),
@@ -45,38 +95,50 @@ module sec_rebuild_miter #(
       .operand      (gate_operand)
   );
 
-  // Reset in the first cycle, then one rate and, from the first decision
-  // after reset, decisions in every symbol cycle. A decision off that
-  // cadence leaves the recursion undefined, and the mutant differs only there.
-  // The first decision comes within eight cycles of reset, so that induction
-  // never starts from an idle state that holds a history no reset cleared.
+  // Cadence
+  // Reset comes first, because the two copies start from unrelated state.
+  // The rate then stays put, because a CTRL.RATE write restarts training and
+  // leaves the decisions around it undefined. At 200 MBd a decision never
+  // follows a decision in the next cycle, since that beat is off the cadence
+  // and its decisions are undefined. Gaps are free at both rates.
   reg started = 1'b0;
-  reg last_rate = 1'b0;
+  reg settled = 1'b0;
+  reg loaded = 1'b0;
   reg last_valid = 1'b0;
-  reg last_reset = 1'b1;
-  reg running = 1'b0;
-  reg [3:0] idle = 4'd0;
+  reg last_rate = 1'b0;
 
   always @(posedge clk) begin
     started    <= 1'b1;
-    last_rate  <= cfg_rate;
+    settled    <= started;
     last_valid <= dec_valid;
-    last_reset <= reset;
-    if (reset) running <= 1'b0;
-    else if (dec_valid) running <= 1'b1;
-    if (reset || dec_valid) idle <= 4'd0;
-    else if (idle != 4'd15) idle <= idle + 4'd1;
+    last_rate  <= cfg_rate;
+    if (started && dec_valid) loaded <= 1'b1;
   end
+
+  integer g;
 
   always @(*) begin
     if (!started) assume (reset);
     if (started) assume (cfg_rate == last_rate);
-    if (reset || last_reset) assume (!dec_valid);
-    if (!reset && running) assume (dec_valid == (cfg_rate ? !last_valid : 1'b1));
     if (cfg_rate && last_valid) assume (!dec_valid);
-    assume (running || idle < 4'd8);
-    if (started) assert (gold_valid == gate_valid);
-    if (started && gold_valid) assert (gold_operand == gate_operand);
+
+    if (started) begin
+      assert (gold_valid == gate_valid);
+      if (gold_valid) assert (gold_operand == gate_operand);
+
+      // Induction strengthening: the copies hold the same state, and the
+      // tail registers differ only after a 200 MBd decision, where the next
+      // cycle takes no decision and ignores them
+      assert (gold_track == gate_track);
+      for (g = 0; g < PAIRS; g = g + 1) begin
+        assert (gold_history[g] == gate_history[g]);
+        if (loaded) assert (gold_operand_held[g] == gate_operand_held[g]);
+        if (settled && !(cfg_rate && last_valid)) begin
+          assert (gold_tail_sum[g] == gate_tail_sum[g]);
+          assert (gold_tail_carry[g] == gate_tail_carry[g]);
+        end
+      end
+    end
   end
 
 endmodule
