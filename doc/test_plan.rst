@@ -407,6 +407,16 @@ exchange changes its live bank during a wavefront and that every output comes
 from one set. Each property is also a concurrent assertion in its unit's bound
 checker.
 
+A mutant that no test can reach is proved equivalent to the unchanged unit
+instead, by a miter that ``make mutants`` runs against the unchanged tree.
+The FEXT rebuild's tail read from ``history_next`` (m073) is compared at two
+taps under the 200 MBd cadence at one rate, with induction invariants that
+relate the two copies' state. The command unit without its claim of the
+cycle after a CAPTURE pulse (m071) is compared with ``capture_busy`` free
+but high in the cycle after a pulse, and a second task per build proves that
+sec_diag keeps that promise, with the packet source cut to what the
+diagnostics source proof shows of it.
+
 The full-size start-up acceptance (``make startup-acceptance``) runs outside
 ``make test``, because each of its six start-ups takes about ten minutes in
 the model.

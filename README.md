@@ -180,8 +180,28 @@ drawn with `DRAW_MATCH='rebuilt|REBUILT|lag4'`. Two of them needed a test
 that reaches the mutated line. m077 is killed by `thp_fext_wired_200`,
 because the 400 MBd case never takes its branch, and m078 by
 `thp_fext_wired_update_400`, which rewrites lag 4 through the group port
-while decisions run. The table holds 75 rows: 67 active, 4 proved
-equivalent, 2 waived and 2 pending (m071 and m073).
+while decisions run.
+
+Two rows survive every test and are proved equivalent instead. m073 reads
+the FEXT rebuild's 200 MBd tail from `history_next`, which differs from the
+register only in a decision cycle, and at 200 MBd the tail formed in that
+cycle is never used, because the next cycle takes no decision. Its miter
+runs both copies at two taps from reset at one rate, with no decision in the
+cycle after a 200 MBd decision and gaps free, and k-induction shows that the
+outputs, histories and held operands agree, and the tail registers too except
+after a 200 MBd decision. A `CTRL.RATE` change is left out, because the
+decisions around the write are undefined and the restart to INIT refills the
+rebuilt history with zeros. Without the cadence assumption BMC finds the
+difference in five cycles. m071 drops the command unit's claim of the cycle
+after a CAPTURE pulse, which `capture_busy` from sec_diag already covers.
+Its proof has two parts in each build. The unchanged and the mutated unit
+agree whenever `capture_busy` is high in the cycle after a pulse, and the
+unchanged unit driving sec_diag keeps that promise. In the second part the
+swap sequencer, the armed precoder swap and the packet source are cut to free
+values, because they reach the capture path only through refusals, and the
+source's `last_sent` may rise only while a packet is open, as the
+diagnostics source proof shows. The same miter finds m072. The table holds
+75 rows: 67 active, 6 proved equivalent and 2 waived.
 
 Lint waivers are kept in `rtl/lint/waivers.vlt` and in the Makefile, each
 with its reason. Before placement, synthesis times the data paths only,
@@ -219,6 +239,8 @@ specification.
 | Pair monitors (raw power, residual power, MSE) at every `MSE_CFG.LEAK`: each step lands A + ((x * 2^8 - A) >>> LEAK) exactly for any 39-bit average and 31-bit square, so no average wraps; MSE reads min(M >>> 8, 2^24 - 1); all are 0 after a clear | proved, unbounded | `make formal` (`sec_train_monitor`, one task per leak value) |
 | Timing lock average: S + z - (S >>> 10) lands exactly | proved, unbounded | `make formal` (`sec_saturation` `timing`) |
 | Every formal task on one core | 1,062 s on a shared machine | `make formal` |
+| Mutant m073 (the rebuild's 200 MBd tail read from `history_next`) against the unchanged unit, two taps, one rate, no decision in the cycle after a 200 MBd decision | proved equivalent, unbounded (k-induction, depth 3) | `make mutants`, 152 s with the tree copy on a loaded machine |
+| Mutant m071 (no claim of the cycle after a CAPTURE pulse) against the unchanged unit, DFE and THP builds, 16 echo taps | proved equivalent, unbounded (PDR, four tasks) | `make mutants`, 97 s with the tree copy |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering, x5.6 without | `make test` (`model_filtered`) |
@@ -405,22 +427,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the multipliers does not finish, and rest on the 16-bit operand width. The
   diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
   derived from the proved stall bound and checked in simulation only.
-- Mutant m073 (the rebuild's 200 MBd tail read from `history_next`)
-  survives `thp_rebuild_400` and `thp_rebuild_200`, because at 200 MBd the
-  tail is formed between decisions. The miter in
-  `dv/mutants/proofs/m073_rebuild_tail.sby` (two taps, regular cadence) had
-  not finished k-induction to depth 16 after 15 minutes, so the row stays
-  pending. Without the cadence assumption, BMC finds the difference in five
-  cycles.
-- Mutant m071 (the command unit's hold of the cycle after a CAPTURE pulse)
-  survives its tests (`csr_thp_arm`, `csr_errors`, `csr_back_to_back`,
-  `csr_capture_cycles`), because `capture_busy` from sec_diag already covers
-  that cycle. The miter in `dv/mutants/proofs/m071_capture_claim.sby` runs
-  the unchanged and the mutated sec_csr_ctl side by side with one sec_diag at
-  16 echo taps, from reset with every other input free. PDR proves the two
-  equivalent in the DFE build in about a minute of CPU time, but had not
-  finished the THP build after 25 minutes, so the row stays pending. The
-  same miter finds m072 in four cycles.
 - The branch that holds sec_train's beat position at its maximum needs
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
