@@ -398,10 +398,13 @@ exact value of the coefficient plus or minus the step and its dither carry,
 with its overflow event exactly when it clips, and the same for the ingress
 trim, the timing integrator and the clip counters. The command unit's swap,
 ``START`` and ``CAPTURE`` timing is proved unbounded at 8 echo taps. The
-management transport, with the register file and windows cut away, is checked
-to depth 12: a command of free choice gets its answers after exactly those
-owed before it and of its own kind, within the allowance, the pending-read
-limit, the write-beat order and the ``reset_req`` drain. The swap proof drives
+management transport, with the register file and windows cut away, is proved
+unbounded by k-induction over the harness invariants: a command of free
+choice gets its answers after exactly those owed before it and of its own
+kind, within the allowance, the pending-read limit, the write-beat order and
+the ``reset_req`` drain of reads and write beats. The answer within 10
+cycles, the SLAVEERROR of a write taken under ``reset_req`` and a write's
+answer no earlier than its last beat acts are checked to depth 12. The swap proof drives
 an 8-tap chain for 40 cycles from reset and shows that only each tap's own
 exchange changes its live bank during a wavefront and that every output comes
 from one set. Each property is also a concurrent assertion in its unit's bound

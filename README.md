@@ -135,7 +135,7 @@ make lint test elab
 ```
 
 This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
-SymbiYosys with Yices and ABC, a C compiler, rsync, and Python 3.11 with NumPy
+SymbiYosys with Yices, Bitwuzla and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
 targets with coverage, the formal proofs and the mutants. The proofs run
 beside the tests, and the mutants after them, because a mutant's build and
@@ -233,12 +233,14 @@ specification.
 | Diagnostics source: ready window, beat order, framing and progress under any ready pattern | proved, unbounded | `make formal` |
 | Coefficient updates of the canceller groups, FFE and DFE, ingress trim and timing integrator: each result the exact value clipped to its width (for updates, coefficient plus or minus step and dither carry), the overflow event exactly when it clips; clip counters stop at 0xFFFF; sticky bits set the cycle after their event | proved, unbounded | `make formal` (`sec_saturation`) |
 | Command unit at 8 echo taps: SWAP marks, SWAP_PENDING, CAPTURE and START act in their specified cycles | proved, unbounded | `make formal` (`sec_csr_ctl`) |
-| Management transport with the register file and windows cut to free inputs, four-word regions, bursts up to 8: every command within the allowance taken and none beyond, answers in command order and of the command's kind (a read burst exactly burstcount beats, a write one response), no answer unless one is owed, at most 4 pending reads, write beats in order at their burst addresses, at most 10 cycles without an answer while one is owed | bounded, depth 12 | `make formal` (`sec_csr_mm_order`) |
-| The same under `reset_req`: commands taken under it answer SLAVEERROR with zero read data and none of their beats acts, waitrequest high except while a burst opened before `reset_req` is still open, a write answered no earlier than its last beat acts | bounded, depth 12 | `make formal` (`sec_csr_mm_drain`) |
+| Management transport with the register file and windows cut to free inputs, four-word regions, bursts up to 8: every command within the allowance taken and none beyond, answers in command order and of the command's kind (a read burst exactly burstcount beats, a write one response), no answer unless one is owed, at most 4 pending reads, write beats in order at their burst addresses | proved, unbounded (k-induction, depth 8, 63 s) | `make formal` (`sec_csr_mm_order` `prove`) |
+| The same, and at most 10 cycles without an answer while one is owed | bounded, depth 12 | `make formal` (`sec_csr_mm_order` `bmc`) |
+| The same under `reset_req`: reads taken under it answer SLAVEERROR with zero data and no write beat taken under it acts, waitrequest high except while a burst opened before `reset_req` is still open | proved, unbounded (k-induction, depth 8, 49 s) | `make formal` (`sec_csr_mm_drain` `prove`) |
+| The same, and writes taken under `reset_req` answer SLAVEERROR, a write answered no earlier than its last beat acts | bounded, depth 12 | `make formal` (`sec_csr_mm_drain` `bmc`) |
 | Swap in an 8-tap canceller chain, with and without the product register: during a wavefront the live bank changes only by each tap's own exchange, one exchange per tap, every output from one set | proved, unbounded | `make formal` (`sec_cancel_swap`) |
 | Pair monitors (raw power, residual power, MSE) at every `MSE_CFG.LEAK`: each step lands A + ((x * 2^8 - A) >>> LEAK) exactly for any 39-bit average and 31-bit square, so no average wraps; MSE reads min(M >>> 8, 2^24 - 1); all are 0 after a clear | proved, unbounded | `make formal` (`sec_train_monitor`, one task per leak value) |
 | Timing lock average: S + z - (S >>> 10) lands exactly | proved, unbounded | `make formal` (`sec_saturation` `timing`) |
-| Every formal task on one core | 1,062 s on a shared machine | `make formal` |
+| Every formal task on one core | 1,062 s on a shared machine, measured before the management transport's prove tasks replaced its invariant checks to depth 7 | `make formal` |
 | Mutant m073 (the rebuild's 200 MBd tail read from `history_next`) against the unchanged unit, two taps, one rate, no decision in the cycle after a 200 MBd decision | proved equivalent, unbounded (k-induction, depth 3) | `make mutants`, 152 s with the tree copy on a loaded machine |
 | Mutant m071 (no claim of the cycle after a CAPTURE pulse) against the unchanged unit, DFE and THP builds, 16 echo taps | proved equivalent, unbounded (PDR, four tasks) | `make mutants`, 97 s with the tree copy |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model | `make test` (`top_diag_reflections_full`) |
@@ -419,10 +421,13 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `MSE_EQ_THRESH`, which their short training sets to its largest value, so
   the bound rules out no more than a saturated MSE. The model's exact
   comparison checks every decision.
-- The management port's order, allowance and `reset_req` drain are proved
-  to depth 12 only. k-induction with the harness invariants answered no
-  induction step within 5 minutes, and PDR had not converged after 20
-  minutes (frame 9 for the order, 13 for the drain). The squares that feed
+- The management port's stall bound (an answer within 10 cycles while one
+  is owed), the SLAVEERROR of writes taken under `reset_req` and the rule
+  that a write is answered no earlier than its last beat acts are proved to
+  depth 12 only. The rest of the transport's order and drain is proved
+  unbounded, but with these rules added the induction step of the order
+  harness fails on the write rule, so the harness invariants do not yet
+  cover a write between its last beat and its answer. The squares that feed
   the pair monitors are left out of the monitors' proof, because comparing
   the multipliers does not finish, and rest on the 16-bit operand width. The
   diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
