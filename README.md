@@ -426,12 +426,14 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   that a write is answered no earlier than its last beat acts are proved to
   depth 12 only. The rest of the transport's order and drain is proved
   unbounded, but with these rules added the induction step of the order
-  harness fails on the write rule, so the harness invariants do not yet
-  cover a write between its last beat and its answer. The squares that feed
-  the pair monitors are left out of the monitors' proof, because comparing
-  the multipliers does not finish, and rest on the 16-bit operand width. The
-  diagnostics packet bound of 7 x (n + 1) cycles with ready held high is
-  derived from the proved stall bound and checked in simulation only.
+  harness fails, on the write rule at depth 8 and on the stall bound at
+  depth 12, so the harness invariants do not yet cover a write between its
+  last beat and its answer, or how long an owed answer waits. The squares
+  that feed the pair monitors are left out of the monitors' proof, because
+  comparing the multipliers does not finish, and rest on the 16-bit operand
+  width. The diagnostics packet bound of 7 x (n + 1) cycles with ready held
+  high is derived from the proved stall bound and checked in simulation
+  only.
 - The branch that holds sec_train's beat position at its maximum needs
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
