@@ -1,7 +1,6 @@
 # The bmc task checks every property to depth 12, the stall bound and the
 # write answered after its last beat among them. The prove task proves the
-# rest unbounded by k-induction over the harness invariants, where Bitwuzla
-# closes the step that Yices did not.
+# rest unbounded by k-induction over the harness invariants.
 [tasks]
 bmc
 prove

@@ -35,7 +35,7 @@ claim: prep -top sec_capture_miter
 busy: prep -top sec_capture_busy
 # The swap sequencer and the armed precoder swap reach the CAPTURE path only
 # through refusals and the START claim, so they are cut to free values, which
-# include whatever they really do. PDR otherwise counts through the swap.
+# include whatever they really do.
 busy: cutpoint sec_csr_ctl_gold/w:state_reg sec_csr_ctl_gold/w:timer_reg sec_csr_ctl_gold/w:pending_reg sec_csr_ctl_gold/w:armed_reg
 
 [files]

@@ -1,9 +1,7 @@
 # sec_fext_rebuild with the 200 MBd tail read from history_next, against the
 # unchanged unit at two taps. The state of both copies is brought out by
-# expose for the miter's induction invariants. Bitwuzla is used because it
-# settles the induction step in about two minutes, where Yices had not after
-# fifteen. Paths are taken from the top of the tree, where make mutants runs
-# the proof.
+# expose for the miter's induction invariants. Paths are taken from the top
+# of the tree, where make mutants runs the proof.
 [options]
 mode prove
 depth 3
