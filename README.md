@@ -195,7 +195,7 @@ compared one beat late) survived at first, because the train testbench held
 `LOCK_LIMIT` at 0, and `train_diverge_400` now runs the lock count. The table
 holds 93 rows: 85 active, 6 proved equivalent and 2 waived.
 
-Two of the equivalent rows survive every test and are proved instead. m073 reads
+m073 and m071 survive every test and are proved equivalent to the unchanged units. m073 reads
 the FEXT rebuild's 200 MBd tail from `history_next`, which differs from the
 register only in a decision cycle, and at 200 MBd the tail formed in that
 cycle is never used, because the next cycle takes no decision. Its miter
