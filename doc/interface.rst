@@ -862,8 +862,8 @@ Two linked ports each need a turn with a silent partner. The master
 INIT, QUIET, CANCEL, EQUALIZE and TRACK, so both turns fit before EQUALIZE
 and the partner follows the same timeline. The THP build runs EXCHANGE
 between EQUALIZE and TRACK. The DFE build never enters it. In slave mode the
-timing loop acquires in EQUALIZE, as soon as the equalizers have opened the eye, and
-tracks in TRACK as `Timing recovery`_ gives. In master mode ``phase_code``
+timing loop acquires in EQUALIZE, once the equalizers have kept the eye open
+for a while, and tracks in TRACK as `Timing recovery`_ gives. In master mode ``phase_code``
 carries ``PHASE_CFG.MASTER_CODE``.
 
 Phases and gears
@@ -1321,20 +1321,26 @@ any phase, the Mueller-Muller average returns to zero wherever the phase has
 drifted, and the phase walks away until the precursor span runs out. The
 tap cannot be held from the start of EQUALIZE, because INIT leaves it at 0
 and the eye of a real line does not open with it there. It cannot be taken
-at the loop's first decision either. A few PAM2 decisions within two levels
+at the first open eye either. A few PAM2 decisions within two levels
 of their levels come long before the FFE has converged, and a first
 precursor frozen at that point leaves the other taps only a poor constrained
 optimum. On the mid cable at 400 MBd the EQUALIZE MSE then stays near 1.2
-level squared, against 0.2 with the hold taken at lock. So every FFE tap
-adapts freely until the loop first claims lock, and the hold then takes the
-tap's own value. Lock needs ``SEC_TIMING_LOCK_WAIT`` decisions in a row
-with the eye open, by which time the FFE has settled at the phase the loop
-holds. The loop moves the phase far faster than the FFE re-centres itself,
-so the phase cannot walk far before the hold comes.
+level squared, against 0.2 with the hold taken once the eye has stayed open.
+Nor may the loop move the phase while the tap is free, because the FFE
+follows the phase. A slave that starts sampling 15 codes or more early then
+slides its main tap into the precursor taps, with the loop following.
 
-The loop has settled in cycle t, written settled(t), if lock (see `Lock
-detector`_) is high in some cycle U at or before t and run holds in every
-cycle from U to t - 1. The hold is on in cycle t + 1 if, in cycle t, the
+So in EQUALIZE the loop keeps the phase still until the eye has been open
+for ``SEC_TIMING_LOCK_WAIT`` decisions in a row (see `Phase detector`_).
+Every FFE tap adapts freely until then, at the start phase, and the hold
+takes the tap's own value at the first decision the loop takes. The
+phase then moves only as far as the held tap allows.
+
+The loop has settled in cycle t, written settled(t), if in some cycle V
+before t the loop took a decision or the open count E (see `Phase
+detector`_) read ``SEC_TIMING_LOCK_WAIT``, and run holds in every cycle from
+V to t - 1. Lock (see `Lock detector`_) is never high without settled. The
+hold is on in cycle t + 1 if, in cycle t, the
 state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear,
 ``FFE_HOLD.ENABLE`` is set, and either ``FFE_HOLD.SOURCE`` is clear or
 settled(t) holds. While the hold is on in cycle t + 1:
@@ -1345,10 +1351,14 @@ settled(t) holds. While the hold is on in cycle t + 1:
   t + 1 with zero guard bits at the end of t + 1,
 
 and no update or exchange changes it. With the reset values (``ENABLE`` and
-``SOURCE`` set), a slave whose lock first reads 1 in cycle U keeps the value
-the tap has in cycle U + 1, so every FFE update that lands at the end of U
-or earlier is in it and none after. INIT stops the loop, so every retrain
-takes the value afresh, and a slave that never locks never holds the tap. ``SOURCE``
+``SOURCE`` set), a slave whose settled(t) first holds in cycle V keeps the
+value the tap has in cycle V + 1, so every FFE update that lands at the end
+of V or earlier is in it and none after. V is the cycle after the first
+decision the loop takes, or after E first reads ``SEC_TIMING_LOCK_WAIT`` if
+that comes first. INIT stops the loop, so
+every retrain takes the value afresh. A slave whose eye never stays open
+in EQUALIZE takes the value in its first cycle of TRACK (EXCHANGE in the THP
+build, if a decision is taken there). ``SOURCE``
 clear gives the programmed hold from the first cycle of EQUALIZE, for
 software that loads a known set. The reference model and its floating-point
 twin apply the same hold.
@@ -1462,7 +1472,7 @@ do not see the phase move. In master mode the partner recovers our clock and
 
 The loop runs in cycle t, written run(t), when ``CTRL.MASTER`` is clear and
 the state is EQUALIZE, EXCHANGE or TRACK in t. The first-precursor hold in `Which
-classes run`_ follows the same condition and the loop's first lock. A
+classes run`_ follows the same condition and settled(t). A
 freeze of adaptation does not stop the loop.
 
 Phase detector
@@ -1495,7 +1505,7 @@ A sample taken late makes z negative on average, and the loop then lowers the
 code. With a raised-cosine pulse of 25 % roll-off and random PAM16 on all four
 pairs, z averages about -1,280 per code of late sampling near the optimum.
 
-In EQUALIZE and EXCHANGE the loop takes decision n only if its eye is open,
+In EQUALIZE and EXCHANGE the loop judges decision n only if its eye is open,
 which means
 that ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512,
 two levels) for every pair set in ``TIMING_CFG.PAIRS``, as read for decision
@@ -1506,9 +1516,20 @@ constellation. The few decisions sliced on PAM16 just before EQUALIZE lie
 within a level of their decisions whatever the equalizers do, so without
 this rule they would start the loop at the first beat of EQUALIZE, on an
 FFE that has not begun to adapt. A decision with a
-closed eye moves nothing and is not counted. With no pair set every eye is
+closed eye moves nothing and is not counted, apart from clearing C and E. With no pair set every eye is
 open and z is 0. The example above is open, and a d(n) of 512 on any selected
-pair would close it. TRACK takes every decision.
+pair would close it. TRACK judges every decision.
+
+The loop also keeps the open count E, the decisions in a row whose eye was
+open. At the end of U, if run(U) holds, decision n sets E to
+``min(E + 1, SEC_TIMING_LOCK_WAIT)`` (4096) if its eye is open and to 0 if
+it is closed, in every state. In EQUALIZE a decision with an open eye is
+taken only if settled(U) holds (see `Which classes run`_) or E reads 4096 in
+U. Until then the decision is judged but not taken. It updates S, C and E
+as a taken one would (see `Lock detector`_) but leaves P, T and I alone.
+So a slave whose eye first opens in beat n keeps its phase to beat
+n + 4096 at the earliest, and any closed eye on the way restarts the wait.
+EXCHANGE and TRACK take every decision they judge.
 
 We need the gate because the FFE enters EQUALIZE at unity on its main tap,
 where the soft values are many levels too large or saturated, and the
@@ -1532,8 +1553,10 @@ Loop filter and phase accumulator
 The loop keeps the phase accumulator P (24 bits, unsigned), the integrator I
 (32 bits, signed) and the integral term T (24 bits). Decision n reaches the
 filter in cycle ``U = T0(n + 8) + SEC_TIMING_UPDATE`` (16). If run(U) holds,
-the loop takes the decision, unless the state is EQUALIZE and its eye is
-closed (see `Phase detector`_), and at the end of U::
+the loop judges the decision, unless the state is EQUALIZE or EXCHANGE and
+its eye is closed, and takes it unless the state is EQUALIZE and the loop is
+still settling (see `Phase detector`_). At the end of a U that takes
+decision n::
 
     prop = round(z(n) * 2^(9 - KP_SHIFT)) mod 2^24
     P   <- (P + prop + T) mod 2^24
@@ -1579,7 +1602,7 @@ Lock detector
 
 Lock is judged on a leaky average of z and on the integral term. The loop
 keeps the average S, with 10 fraction bits (34 bits in the DFE build, 36 bits
-in the THP build), and the count C of decisions taken in a row with the
+in the THP build), and the count C of decisions judged in a row with the
 average inside the window. With A = S >>> 10, the average in the units of z,
 W the ``LOCK_CFG.WINDOW`` of cycle t and T read as a signed 24-bit number,
 the window and the lock follow in every cycle t::
@@ -1591,15 +1614,20 @@ the window and the lock follow in every cycle t::
 where F is ``SEC_TIMING_LOCK_FREQ`` (8192). At the end of U, if run(U)
 holds, decision n updates S and C, with A and X as they stand in U::
 
-    S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if taken     (leak 10)
-    C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if taken, eye open and -X < A < X
+    S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if judged    (leak 10)
+    C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if judged, eye open and -X < A < X
     C <- 0                                 otherwise            (wait 4096)
+
+A decision that the settling keeps from moving the phase is judged, so S
+and C run through the settling as if the loop were moving the phase, and
+lock can come at the first decision the loop takes. C never exceeds E, so
+lock never comes before settled.
 
 The eye of decision n is open as `Phase detector`_ gives, in both states:
 ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512)
 for every pair set in ``TIMING_CFG.PAIRS`` as read for decision n, and with
 no pair set the eye is open. In EQUALIZE a decision with a closed eye is not
-taken and moves nothing but C. In TRACK it is taken as usual and clears C, so
+judged and moves nothing but C and E. In TRACK it is taken as usual and clears C, so
 a locked loop that meets a closed eye in U shows lock low and ``lock_lost``
 in cycle U + 2. Lock therefore needs the eye open on every selected pair for
 the whole wait.
@@ -1633,8 +1661,8 @@ locks and is caught by the lock count of `Checks and events`_.
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the end of every cycle t in which run(t) is false, I, T, S and C are
-cleared. If ``CTRL.MASTER`` is set in t, P is loaded with
+At the end of every cycle t in which run(t) is false, I, T, S, C and E are
+cleared, and settled(t + 1) is false. If ``CTRL.MASTER`` is set in t, P is loaded with
 ``MASTER_CODE * 2^17``, so ``phase_code`` follows ``PHASE_CFG.MASTER_CODE``
 one cycle later. Otherwise P keeps its value. A slave therefore holds its
 phase through IDLE, INIT, CANCEL and QUIET, and each acquisition starts from
@@ -1642,7 +1670,7 @@ the phase the last one left, with an empty integrator and lock low. When the
 loop stops, lock falls in the next cycle without ``lock_lost``, and a
 decision that reaches U after that is not taken.
 
-``reset`` clears P, I, T, S, C, lock, ``lock_lost`` and ``ovf_timing``, so
+``reset`` clears P, I, T, S, C, E, settled, lock, ``lock_lost`` and ``ovf_timing``, so
 ``phase_code`` reads 0 in the first cycle after ``reset``. The loop takes no
 decision whose ``m_decision`` beat came in or before a cycle with ``reset``
 high. The detector history is data and is not reset.
@@ -2359,8 +2387,8 @@ ignore writes.
      - SOURCE
      - RW
      - 1
-     - 1 to keep the tap's live value from the loop's first lock, 0 to
-       hold VALUE
+     - 1 to keep the tap's live value from the cycle the loop settles, 0
+       to hold VALUE
    * -
      -
      - 31
@@ -2830,7 +2858,8 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_timing
      - sec_adapt
      - as held
-     - settled(t), the loop has claimed lock since it last started
+     - settled(t), the loop has taken a decision, or its open count has
+       read 4096, since it last started
    * - ``ffe_init``, ``dfe_init``, ``thp_init``
      - sec_adapt
      - sec_ffe, sec_slicer, sec_txhist

@@ -345,7 +345,7 @@ module sec_adapt_ctl #(
       ffe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_FFE]}};
       dfe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_DFE]}};
 
-      // With SOURCE set the tap adapts until the loop's first lock
+      // With SOURCE set the tap adapts until the loop settles
       ffe_hold_en_reg <= ((train_state == `SEC_ST_EQUALIZE) || (train_state == `SEC_ST_EXCHANGE) ||
                           (train_state == `SEC_ST_TRACK)) && !cfg_master && cfg_ffe_hold_en &&
           (!cfg_hold_source || timing_settled);

@@ -2,11 +2,12 @@
 // value's distance from its level with the neighbouring decisions, and a
 // proportional and integral filter turns the sum over the selected pairs into
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
-// phase_code. In EQUALIZE a beat is taken only while the eye is open, with
-// every selected pair within two levels of its decisions. Lock needs a leaky
-// average of the detector that stayed inside LOCK_CFG.WINDOW, with the eye
-// open, for the whole wait and an integral term below the frequency limit, so
-// a loop whose phase keeps turning cannot claim it.
+// phase_code. In EQUALIZE a beat moves the phase only while the eye is open,
+// with every selected pair within two levels of its decisions, and only once
+// the eye has stayed open for the lock wait. Lock needs a leaky average of the
+// detector that stayed inside LOCK_CFG.WINDOW, with the eye open, for the
+// whole wait and an integral term below the frequency limit, so a loop whose
+// phase keeps turning cannot claim it.
 
 `include "sec_defs.vh"
 
@@ -211,8 +212,22 @@ module sec_timing #(
 
   // Only EQUALIZE checks the eye
   wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
-  wire take = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
+  wire judge = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
   wire closed = loop_valid_reg && run && !eye_open;
+
+  // Open eyes in a row. In EQUALIZE the phase stays put until LOCK_WAIT of
+  // them have passed, so the FFE converges at the start phase with every tap
+  // free, and the first precursor hold then anchors it before the phase moves.
+  reg [COUNT_W-1:0] open_count_reg;
+  reg settled_reg;
+  wire open_full = (open_count_reg == LOCK_WAIT);
+  wire take = judge && (train_state != ST_EQUALIZE || settled_reg || open_full);
+
+  always @(posedge clk) begin
+    if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
+    else if (loop_valid_reg && !eye_open) open_count_reg <= {COUNT_W{1'b0}};
+    else if (loop_valid_reg && !open_full) open_count_reg <= open_count_reg + 1'b1;
+  end
 
   wire [  INT_W:0] integrator_sum = {integrator_reg[INT_W-1], integrator_reg} +
       {{(INT_W + 1 - Z_W) {loop_input_reg[Z_W-1]}}, loop_input_reg};
@@ -268,7 +283,7 @@ module sec_timing #(
       average_next = {AVG_W{1'b0}};
       count_next   = {COUNT_W{1'b0}};
     end else begin
-      if (take) begin
+      if (judge) begin
         average_next = average_reg + {{LEAK{loop_input_reg[Z_W-1]}}, loop_input_reg} - average_leak;
         if (!in_window) count_next = {COUNT_W{1'b0}};
         else if (!waited) count_next = count_reg + 1'b1;
@@ -281,40 +296,39 @@ module sec_timing #(
 
   wire lock_next = run && waited && in_window && steady;
 
-  // Loop has claimed lock since it last started. The first precursor hold
-  // waits for this, because the first open eye can come long before the FFE
-  // has converged, and a tap frozen there keeps the rest of the FFE from it.
-  reg  locked_once_reg;
-  wire locked_once_next = run && (locked_once_reg || lock_next);
+  // Loop has taken a decision, or could have, since it last started. The
+  // first precursor hold follows this. Lock counts only open eyes, so it can
+  // never come before it.
+  wire settled_next = run && (settled_reg || take || open_full);
 
   always @(posedge clk) begin
     if (reset) begin
-      phase_reg       <= {ACC_W{1'b0}};
-      integral_reg    <= {ACC_W{1'b0}};
-      integrator_reg  <= {INT_W{1'b0}};
-      ovf_reg         <= 1'b0;
-      average_reg     <= {AVG_W{1'b0}};
-      count_reg       <= {COUNT_W{1'b0}};
-      lock_reg        <= 1'b0;
-      lost_reg        <= 1'b0;
-      locked_once_reg <= 1'b0;
+      phase_reg      <= {ACC_W{1'b0}};
+      integral_reg   <= {ACC_W{1'b0}};
+      integrator_reg <= {INT_W{1'b0}};
+      ovf_reg        <= 1'b0;
+      average_reg    <= {AVG_W{1'b0}};
+      count_reg      <= {COUNT_W{1'b0}};
+      lock_reg       <= 1'b0;
+      lost_reg       <= 1'b0;
+      settled_reg    <= 1'b0;
     end else begin
-      phase_reg       <= phase_next;
-      integral_reg    <= integral_next;
-      integrator_reg  <= integrator_next;
-      ovf_reg         <= ovf_next;
-      average_reg     <= average_next;
-      count_reg       <= count_next;
-      lock_reg        <= lock_next;
-      lost_reg        <= lock_reg && run && !lock_next;
-      locked_once_reg <= locked_once_next;
+      phase_reg      <= phase_next;
+      integral_reg   <= integral_next;
+      integrator_reg <= integrator_next;
+      ovf_reg        <= ovf_next;
+      average_reg    <= average_next;
+      count_reg      <= count_next;
+      lock_reg       <= lock_next;
+      lost_reg       <= lock_reg && run && !lock_next;
+      settled_reg    <= settled_next;
     end
   end
 
   assign phase_code = phase_reg[ACC_W-1:FRAC_W];
   assign timing_lock = lock_reg;
   assign lock_lost = lost_reg;
-  assign timing_settled = locked_once_reg;
+  assign timing_settled = settled_reg;
   assign ovf_timing = ovf_reg;
 
 endmodule

@@ -48,7 +48,7 @@ module sec_timing_formal (
   wire signed [W-1:0] average_exact = average_wide + $signed(dut.loop_input_reg) - (average_wide >>> LEAK);
 
   always @(*)
-    if (checked && dut.run && dut.take)
+    if (checked && dut.run && dut.judge)
       assert ($signed(dut.average_next) == average_exact);
 
 endmodule

@@ -283,8 +283,8 @@ class SegmentEngine:
         self.state_before = None
 
         self.timing = TimingLoop()
-        self.loop_locked = False
-        self.locked_changes = [(self.start, False)]
+        self.loop_settled = False
+        self.settled_changes = [(self.start, False)]
         self.timing_pairs = {}
         self.timing_known = True
         self.kp_before = self.controls.field(sec("REG_TIMING_CFG"), 8, 5)
@@ -450,7 +450,7 @@ class SegmentEngine:
             note(f"INIT write of the INIT entered in cycle {self.init_entries[-1]}")
         source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
         if seq.state in LOOP_STATES and not self.controls.ctrl("MASTER") and \
-                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_locked):
+                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_settled):
             if source:
                 kept = {}
                 self._land(cycle + 1, KEEP_READ, lambda: kept.update(value=self._hold_read()))
@@ -574,15 +574,11 @@ class SegmentEngine:
         lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
-            present, open_eye)
-        # locked(t + 1): lock claimed since the loop last started to run
-        locked = self.loop_locked
-        if not running:
-            self.loop_locked = False
-        elif self.timing.lock:
-            self.loop_locked = True
-        if self.loop_locked != locked:
-            self.locked_changes.append((cycle + 1, self.loop_locked))
+            present, open_eye, self.seq.state == EQUALIZE)
+        # settled(t + 1), which the first precursor hold follows
+        if self.timing.settled != self.loop_settled:
+            self.loop_settled = self.timing.settled
+            self.settled_changes.append((cycle + 1, self.loop_settled))
         self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
         if not running and master:
             # the master code reloads the whole loop state

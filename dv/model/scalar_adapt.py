@@ -81,7 +81,7 @@ class ScalarAdapt:
         self.txsym = [list(map(int, row)) for row in txsym]
         self.timeline = timeline
         self.timeline_cycles = [c for c, _ in timeline]
-        # locked(t) of the timing loop as (cycle, value) changes, from the model's loop
+        # settled(t) of the timing loop as (cycle, value) changes, from the model's loop
         self.started = started or [(0, False)]
         self.started_cycles = [c for c, _ in self.started]
         self.gears = gears

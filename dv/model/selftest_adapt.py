@@ -662,8 +662,28 @@ def timing_loop_case(out):
     loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
     lost, _ = loop.end_of_cycle(True, False, 0, 256, None)
     expect(not loop.lock and lost, "a closed eye in TRACK must drop lock with lock_lost two cycles on")
-    print("timing loop: detector example, filter steps, wrap, lock and the eye term agree with the hand figures",
-          file=out)
+
+    # EQUALIZE holds the phase for 4096 open eyes in a row while S and C count,
+    # and the next open eye moves it and claims lock in the same cycle
+    loop = TimingLoop()
+    for _ in range(100):
+        loop.end_of_cycle(True, False, 0, 256, 64, 8, 16, equalize=True)
+    loop.end_of_cycle(True, False, 0, 256, None, 8, 16, present=True, open_eye=False, equalize=True)
+    expect(loop.open_count == 0 and loop.count == 0 and not loop.settled,
+           "a closed eye in EQUALIZE must restart the settling")
+    for _ in range(4096):
+        loop.end_of_cycle(True, False, 0, 256, 64, 8, 16, equalize=True)
+    expect((loop.accumulator, loop.integrator, loop.integral) == (0, 0, 0),
+           "the phase moved before 4096 open eyes in a row")
+    expect(loop.count == 4096 and loop.open_count == 4096 and not loop.settled and not loop.lock,
+           f"count {loop.count} and open count {loop.open_count} after 4096 open eyes")
+    loop.end_of_cycle(True, False, 0, 256, 64, 8, 16, equalize=True)
+    expect(loop.accumulator == 128 and loop.integrator == 64 and loop.settled and loop.lock,
+           "the first decision after the settling must move the phase, settle the loop and find lock")
+    loop.end_of_cycle(False, False, 0, 256, None)
+    expect(not loop.settled and loop.open_count == 0, "a stop of the loop must clear the settling")
+    print("timing loop: detector example, filter steps, wrap, lock, settling and the eye term agree with the hand "
+          "figures", file=out)
 
 
 def timing_records(trace, build, first, last):
@@ -965,7 +985,7 @@ def compare_with_reference(trace, build, x, txsym, cycles, out, label):
     reference = ScalarAdapt(build, cycles, x, txsym, trace.writes, engine.timeline, engine.gears,
                             engine.init_entries, [(s["write"], s["swap_class"]) + ((s["start"],) if s["i0"] is None else ())
                              for s in run.swaps], trace.reset_req_at,
-                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.locked_changes)
+                            engine.seq.state, engine.stop, [0] * PAIRS, [0] * PAIRS, 200, engine.settled_changes)
     reference.run()
     wrong = []
     for n in range(engine.decisions):

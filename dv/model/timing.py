@@ -66,17 +66,21 @@ class TimingLoop:
         self.average = 0
         self.count = 0
         self.lock = False
+        self.open_count = 0
+        self.settled = False
 
     @property
     def code(self):
         return self.accumulator >> CODE_SHIFT
 
     def end_of_cycle(self, running, master, master_code, window, z=None, kp_shift=0, ki_shift=0, present=None,
-                     open_eye=True):
+                     open_eye=True, equalize=False):
         """Returns (lock_lost in the next cycle, integrator saturated).
 
         present says a decision reached the filter in this cycle; z is None for one
-        the loop does not take, which clears the count all the same."""
+        the loop does not judge, which clears the count all the same. In EQUALIZE a
+        judged decision moves the phase only once the loop has settled, or with
+        LOCK_WAIT open eyes in a row before it, but S and C see it either way."""
         if present is None:
             present = z is not None
         limit = 2 * window if self.lock else window
@@ -86,13 +90,16 @@ class TimingLoop:
         lock = running and self.count == LOCK_WAIT and inside and steady
         lost = self.lock and running and not lock
         saturated = False
-        if running and z is not None:
+        full = self.open_count == LOCK_WAIT
+        take = running and z is not None and (not equalize or self.settled or full)
+        if take:
             accumulator = (self.accumulator + scaled(z, kp_shift) + self.integral) % ACC_MOD
             self.integral = scaled(self.integrator, ki_shift)
             total = self.integrator + z
             self.integrator = min(max(total, INT_MIN), INT_MAX)
             saturated = self.integrator != total
             self.accumulator = accumulator
+        if running and z is not None:
             self.average += z - (self.average >> LOCK_LEAK)
             self.count = min(self.count + 1, LOCK_WAIT) if inside and open_eye else 0
         elif running and present:
@@ -101,5 +108,10 @@ class TimingLoop:
             self.integrator = self.integral = self.average = self.count = 0
             if master:
                 self.accumulator = master_code << CODE_SHIFT
+        if not running:
+            self.open_count = 0
+        elif present:
+            self.open_count = min(self.open_count + 1, LOCK_WAIT) if open_eye else 0
+        self.settled = running and (self.settled or take or full)
         self.lock = lock
         return lost, saturated

@@ -10,6 +10,7 @@ module sec_timing_chk #(
     input logic                                 cfg_master,
     input logic [             `SEC_PHASE_W-1:0] cfg_phase_master,
     input logic                                 run,
+    input logic                                 judge,
     input logic                                 take,
     input logic                                 closed,
     input logic                                 timing_settled,
@@ -19,6 +20,7 @@ module sec_timing_chk #(
     input logic [        `SEC_TIMING_ACC_W-1:0] integral,
     input logic                                 in_window,
     input logic [                         12:0] count,
+    input logic [                         12:0] open_count,
     input logic [             `SEC_PHASE_W-1:0] phase_code,
     input logic                                 timing_lock,
     input logic                                 lock_lost,
@@ -69,14 +71,31 @@ module sec_timing_chk #(
   a_count_limit :
   assert property (@(posedge clk) disable iff (reset) count <= LOCK_WAIT);
 
-  // Only a taken beat with an open eye counts, and a closed eye restarts the wait
-  a_count_on_take :
-  assert property (@(posedge clk) disable iff (reset) run && !take && !closed |=> $stable(count));
+  // Only a judged beat with an open eye counts, and a closed eye restarts the wait
+  a_count_on_judge :
+  assert property (@(posedge clk) disable iff (reset) run && !judge && !closed |=> $stable(count));
 
   a_count_closed :
   assert property (@(posedge clk) disable iff (reset) closed |=> count == '0);
 
-  // The first precursor hold starts with the first lock of each run
+  // Settling: the phase waits for a full run of open eyes, and the first
+  // precursor hold starts with the first beat that may move it
+  a_open_count_limit :
+  assert property (@(posedge clk) disable iff (reset) open_count <= LOCK_WAIT);
+
+  a_open_count_closed :
+  assert property (@(posedge clk) disable iff (reset) closed |=> open_count == '0);
+
+  a_take_judged :
+  assert property (@(posedge clk) disable iff (reset) take |-> judge);
+
+  a_held_settling :
+  assert property (@(posedge clk) disable iff (reset)
+      judge && !take |-> !timing_settled && open_count != LOCK_WAIT);
+
+  a_settled_take :
+  assert property (@(posedge clk) disable iff (reset) take |=> timing_settled);
+
   a_settled_lock :
   assert property (@(posedge clk) disable iff (reset) timing_lock |-> timing_settled);
 
@@ -85,7 +104,7 @@ module sec_timing_chk #(
 
   a_settled_first :
   assert property (@(posedge clk) disable iff (reset)
-      !timing_settled ##1 !timing_lock |-> !timing_settled);
+      !timing_settled && !take && open_count != LOCK_WAIT |=> !timing_settled);
 
   a_settled_kept :
   assert property (@(posedge clk) disable iff (reset) timing_settled && run |=> timing_settled);
@@ -100,7 +119,7 @@ module sec_timing_chk #(
   assert property (@(posedge clk) disable iff (reset) !steady |=> !timing_lock);
 
   a_count_restarts :
-  assert property (@(posedge clk) disable iff (reset) run && take && !in_window |=> count == '0);
+  assert property (@(posedge clk) disable iff (reset) run && judge && !in_window |=> count == '0);
 
   a_lost_on_fall :
   assert property (@(posedge clk) disable iff (reset)
@@ -144,7 +163,7 @@ module sec_timing_chk #(
   assign average_exact = average_wide + (AVG_W + 2)'($signed(loop_input)) - (average_wide >>> LEAK);
 
   a_average_exact :
-  assert property (@(posedge clk) disable iff (reset) run && take |=> (AVG_W + 2)'($signed(
+  assert property (@(posedge clk) disable iff (reset) run && judge |=> (AVG_W + 2)'($signed(
       average
   )) == $past(
       average_exact
@@ -163,6 +182,7 @@ bind sec_timing sec_timing_chk #(
     .cfg_master(cfg_master),
     .cfg_phase_master(cfg_phase_master),
     .run(run),
+    .judge(judge),
     .take(take),
     .closed(closed),
     .timing_settled(timing_settled),
@@ -172,6 +192,7 @@ bind sec_timing sec_timing_chk #(
     .integral(integral_reg),
     .in_window(in_window),
     .count(count_reg),
+    .open_count(open_count_reg),
     .phase_code(phase_code),
     .timing_lock(timing_lock),
     .lock_lost(lock_lost),

@@ -5,7 +5,7 @@ specification section Timing recovery."""
 import math
 import sys
 
-from timing_ref import (ACC_MOD, EQUALIZE, FRAC_W, FREQ_LIMIT, GATE, LAT, PAIRS, TRACK, U_DELAY, Inputs,
+from timing_ref import (ACC_MOD, EQUALIZE, FRAC_W, FREQ_LIMIT, GATE, LAT, PAIRS, TRACK, U_DELAY, WAIT, Inputs,
                         TimingRef, scale_round)
 
 failures = []
@@ -88,9 +88,37 @@ codes, moved = first_steps(256)
 check("decision cycle to update cycle U", LAT + U_DELAY, 16)
 check("first phase step (beat in cycle 11, U in 15)", moved, [16])
 check("phase of z = 4 * 384 at KP_SHIFT 0", codes[16], (4 * 384 << 9) >> FRAC_W)
-# In EQUALIZE the beats must be sliced in EQUALIZE too, or their eye counts as closed
-check("the same in EQUALIZE", first_steps(256, EQUALIZE, since=9)[1], [16])
+# In EQUALIZE the phase waits for WAIT open eyes in a row
+check("no step in EQUALIZE before the settling", first_steps(256, EQUALIZE, since=9)[1], [])
 check("no step from decisions sliced on PAM16 before EQUALIZE", first_steps(256, EQUALIZE)[1], [])
+
+
+# Beats from cycle 10 on, open and alternating so that z is never 0. The beat
+# in cycle 10 was sliced before EQUALIZE, so the run of open eyes starts with
+# the beat in cycle 11 (U in 15), and the beat WAIT cycles later is the first
+# the loop takes.
+def settle_steps(state=EQUALIZE, closed_at=None, since=9):
+    ref = TimingRef()
+    codes = []
+    patterns = ([(8, 256 + 384, 1)] * PAIRS, [(8, 256, -1)] * PAIRS)
+    for cycle in range(WAIT + 200):
+        beat = patterns[cycle % 2]
+        if cycle == closed_at:
+            beat = [(8, 256 + GATE, -1)] * PAIRS
+        level = pack(patterns[(cycle + 1) % 2])[1]
+        word = pack(beat)[0] if cycle >= 10 else 0
+        out = ref.step(Inputs(reset=int(cycle == 0), state=state if cycle >= since else 0, kp=0, ki=31,
+                              slc_valid=int(cycle >= 10), decision=word, level=level))
+        codes.append((out.phase_code, out.settled))
+    moved = [c for c in range(1, len(codes)) if codes[c][0] != codes[c - 1][0]]
+    settled = [c for c in range(1, len(codes)) if codes[c][1] and not codes[c - 1][1]]
+    return moved[:1], settled
+
+
+check("first step after the settling", settle_steps(), ([16 + WAIT], [16 + WAIT]))
+# A d of two levels in cycle 100 closes the eyes of that beat and the next
+check("a closed eye restarts the settling", settle_steps(closed_at=100), ([16 + WAIT + 91], [16 + WAIT + 91]))
+check("TRACK takes the first beat", settle_steps(TRACK, since=15), ([16], [16]))
 # d of exactly two levels on the second beat closes the eye, which only EQUALIZE checks
 check("a closed eye is not taken in EQUALIZE", first_steps(256 + GATE, EQUALIZE)[1], [])
 check("nor checked in TRACK", first_steps(256 + GATE)[1], [16])

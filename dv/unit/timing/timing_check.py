@@ -42,7 +42,7 @@ def compare(header, rows, limit=20):
     outputs = []
     for cycle, (values, _) in enumerate(rows):
         (reset, valid, state, master, pairs, kp, ki, code, window, decision, level,
-         phase, lock, lost, ovf, locked_once) = values
+         phase, lock, lost, ovf, settled) = values
         inputs = Inputs(reset=reset, master=master, pairs=pairs, kp=kp, ki=ki, code=code,
                         window=window, state=state, slc_valid=valid, decision=decision,
                         level=level)
@@ -50,12 +50,12 @@ def compare(header, rows, limit=20):
             expect = ref.step(inputs)
         except UndefinedDetector as error:
             raise SystemExit(f"FAIL: stimulus error, {error}")
-        got = (phase, lock, lost, ovf, locked_once)
-        want = (expect.phase_code, expect.lock, expect.lost, expect.ovf, expect.locked_once)
+        got = (phase, lock, lost, ovf, settled)
+        want = (expect.phase_code, expect.lock, expect.lost, expect.ovf, expect.settled)
         outputs.append(got)
         if got != want and len(errors) < limit:
             errors.append(f"cycle {cycle}: phase_code {phase} lock {lock} lost {lost} ovf {ovf} "
-                          f"locked_once {locked_once}, expected {want[0]} {want[1]} {want[2]} {want[3]} "
+                          f"settled {settled}, expected {want[0]} {want[1]} {want[2]} {want[3]} "
                           f"{want[4]}")
         elif got != want:
             errors.append(None)

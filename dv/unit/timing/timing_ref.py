@@ -83,7 +83,7 @@ class Outputs:
     lock: int
     lost: int
     ovf: int
-    locked_once: int
+    settled: int
 
 
 class UndefinedDetector(Exception):
@@ -104,7 +104,7 @@ class TimingRef:
         self.phase = 0
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
-                      "outside": 0, "locked_once": 0, "sliced_before": 0}
+                      "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -114,10 +114,11 @@ class TimingRef:
         self.lock = 0
         self.lost = 0
         self.ovf = 0
-        self.locked_once = 0
+        self.open_count = 0
+        self.settled = 0
 
     def outputs(self):
-        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.locked_once)
+        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.settled)
 
     # Detector
     def _beat_terms(self, inputs, level):
@@ -183,7 +184,11 @@ class TimingRef:
         closed = run and bool(arriving) and (not arriving[0]["open"] or (
             inputs.state == EQUALIZE and sliced != EQUALIZE))
         gated = inputs.state == EQUALIZE and closed
-        take = run and bool(arriving) and not gated
+        judge = run and bool(arriving) and not gated
+        # In EQUALIZE the phase waits for WAIT open eyes in a row, but S and C do not
+        full = self.open_count == WAIT
+        take = judge and (inputs.state != EQUALIZE or self.settled or full)
+        self.stats["settling"] += int(judge and not take)
         self.stats["closed"] += int(run and gated)
         self.stats["closed_track"] += int(closed and not gated)
         self.stats["sliced_before"] += int(run and gated and arriving[0]["open"])
@@ -199,29 +204,33 @@ class TimingRef:
 
         phase = self.phase
         integrator, term, average, count, ovf = self.integrator, self.term, self.average, self.count, 0
+        open_count = self.open_count
         if not run:
-            integrator = term = average = count = 0
-        elif take:
+            integrator = term = average = count = open_count = 0
+        elif judge:
             beat = arriving[0]
             if beat["z"] is None:
                 self.stats["undefined"] += 1
                 raise UndefinedDetector(f"cycle {self.cycle}: the loop took an undefined z")
             z = beat["z"]
-            phase = (self.phase + beat["prop"] + self.term) % ACC_MOD
-            term = scale_round(self.integrator, inputs.ki)
-            total = self.integrator + z
-            integrator = min(max(total, INT_MIN), INT_MAX)
-            ovf = int(integrator != total)
+            if take:
+                phase = (self.phase + beat["prop"] + self.term) % ACC_MOD
+                term = scale_round(self.integrator, inputs.ki)
+                total = self.integrator + z
+                integrator = min(max(total, INT_MIN), INT_MAX)
+                ovf = int(integrator != total)
+                self.stats["taken"] += 1
+                if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
+                    self.stats["wrap"] += 1
             average = self.average + z - (self.average >> LEAK)
             count = min(self.count + 1, WAIT) if inside else 0
             self.stats["outside"] += int(not inside)
-            self.stats["taken"] += 1
-            if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
-                self.stats["wrap"] += 1
         if closed:
             count = 0
-        locked_once = int(run and (self.locked_once or lock_next))
-        self.stats["locked_once"] += int(locked_once and not self.locked_once)
+        if run and arriving:
+            open_count = 0 if closed else min(self.open_count + 1, WAIT)
+        settled = int(run and (self.settled or take or full))
+        self.stats["settled"] += int(settled and not self.settled)
         if inputs.master:
             phase = inputs.code << FRAC_W
             self.stats["master_load"] += 1
@@ -232,6 +241,6 @@ class TimingRef:
         self.phase, self.integrator, self.term = phase, integrator, term
         self.average, self.count, self.ovf = average, count, ovf
         self.lock, self.lost = lock_next, lost_next
-        self.locked_once = locked_once
+        self.open_count, self.settled = open_count, settled
         self.cycle += 1
         return out
