@@ -219,9 +219,9 @@ module sec_timing #(
   // them have passed, so the FFE converges at the start phase with every tap
   // free, and the first precursor hold then anchors it before the phase moves.
   reg [COUNT_W-1:0] open_count_reg;
-  reg settled_reg;
+  reg settle_done_reg;
   wire open_full = (open_count_reg == LOCK_WAIT);
-  wire take = judge && (train_state != ST_EQUALIZE || settled_reg || open_full);
+  wire take = judge && (train_state != ST_EQUALIZE || settle_done_reg || open_full);
 
   always @(posedge clk) begin
     if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
@@ -299,36 +299,36 @@ module sec_timing #(
   // Loop has taken a decision, or could have, since it last started. The
   // first precursor hold follows this. Lock counts only open eyes, so it can
   // never come before it.
-  wire settled_next = run && (settled_reg || take || open_full);
+  wire settle_done_next = run && (settle_done_reg || take || open_full);
 
   always @(posedge clk) begin
     if (reset) begin
-      phase_reg      <= {ACC_W{1'b0}};
-      integral_reg   <= {ACC_W{1'b0}};
-      integrator_reg <= {INT_W{1'b0}};
-      ovf_reg        <= 1'b0;
-      average_reg    <= {AVG_W{1'b0}};
-      count_reg      <= {COUNT_W{1'b0}};
-      lock_reg       <= 1'b0;
-      lost_reg       <= 1'b0;
-      settled_reg    <= 1'b0;
+      phase_reg       <= {ACC_W{1'b0}};
+      integral_reg    <= {ACC_W{1'b0}};
+      integrator_reg  <= {INT_W{1'b0}};
+      ovf_reg         <= 1'b0;
+      average_reg     <= {AVG_W{1'b0}};
+      count_reg       <= {COUNT_W{1'b0}};
+      lock_reg        <= 1'b0;
+      lost_reg        <= 1'b0;
+      settle_done_reg <= 1'b0;
     end else begin
-      phase_reg      <= phase_next;
-      integral_reg   <= integral_next;
-      integrator_reg <= integrator_next;
-      ovf_reg        <= ovf_next;
-      average_reg    <= average_next;
-      count_reg      <= count_next;
-      lock_reg       <= lock_next;
-      lost_reg       <= lock_reg && run && !lock_next;
-      settled_reg    <= settled_next;
+      phase_reg       <= phase_next;
+      integral_reg    <= integral_next;
+      integrator_reg  <= integrator_next;
+      ovf_reg         <= ovf_next;
+      average_reg     <= average_next;
+      count_reg       <= count_next;
+      lock_reg        <= lock_next;
+      lost_reg        <= lock_reg && run && !lock_next;
+      settle_done_reg <= settle_done_next;
     end
   end
 
   assign phase_code = phase_reg[ACC_W-1:FRAC_W];
   assign timing_lock = lock_reg;
   assign lock_lost = lost_reg;
-  assign timing_settled = settled_reg;
+  assign timing_settled = settle_done_reg;
   assign ovf_timing = ovf_reg;
 
 endmodule

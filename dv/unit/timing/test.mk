@@ -50,13 +50,15 @@ define TIMING_TEST
 .PHONY: test-timing_$(1)
 test-timing_$(1): $(TIMING_DIR)/$(2)/Vtb_timing $(TIMING_PY)
 	cd dv/unit/timing && $(PYTHON) timing_case.py --case $(3) --seed $(4) --thp $(5) \
-	  --out $(abspath $(TIMING_DIR))/$(1).txt
+	  --out $(abspath $(TIMING_DIR))/$(1).txt $(7)
 	$(TIMING_DIR)/$(2)/Vtb_timing $(TIMING_RAND) +verilator+seed+$(4) \
 	  +case=$(TIMING_DIR)/$(1).txt +trace=$(TIMING_DIR)/$(1).trace
 	cd dv/unit/timing && $(PYTHON) timing_check.py $(abspath $(TIMING_DIR))/$(1).trace $(6)
 endef
-$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000 --min sliced_before=1))
-$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1))
+# The unit cases run longer than the rest, because EQUALIZE holds the phase
+# for the first open eyes of every start
+$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 120000))
+$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 80000))
 $(eval $(call TIMING_TEST,lock_400,dfe,lock_400,73,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,lock_200,dfe,lock_200,74,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,sat_400,dfe,sat_400,75,0,--min ovf=1000 --min wrap=100))
