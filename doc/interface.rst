@@ -1330,11 +1330,17 @@ Nor may the loop move the phase while the tap is free, because the FFE
 follows the phase. A slave that starts sampling 15 codes or more early then
 slides its main tap into the precursor taps, with the loop following.
 
-So in EQUALIZE the loop keeps the phase still until the eye has been open
-for ``SEC_TIMING_LOCK_WAIT`` decisions in a row (see `Phase detector`_).
-Every FFE tap adapts freely until then, at the start phase, and the hold
-takes the tap's own value at the first decision the loop takes. The
-phase then moves only as far as the held tap allows.
+So, with ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` set (the reset
+values), the loop keeps the phase still in EQUALIZE until the eye has been
+open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row (see `Phase
+detector`_). Every FFE tap adapts freely until then, at the start phase,
+and the hold takes the tap's own value at the first decision the loop
+takes. The phase then moves only as far as the held tap allows. With
+``SOURCE`` clear the tap is held from the first cycle of EQUALIZE and with
+``ENABLE`` clear it is never held, so there is nothing to wait for, and the
+loop moves the phase from the first open eye. That also lets it follow a
+frequency offset from the start, where the wait would let the phase drift
+(about 52 codes over 4,096 symbols at 100 ppm).
 
 The loop has settled in cycle t, written settled(t), if in some cycle V
 before t the loop took a decision or the open count E (see `Phase
@@ -1523,9 +1529,10 @@ pair would close it. TRACK judges every decision.
 The loop also keeps the open count E, the decisions in a row whose eye was
 open. At the end of U, if run(U) holds, decision n sets E to
 ``min(E + 1, SEC_TIMING_LOCK_WAIT)`` (4096) if its eye is open and to 0 if
-it is closed, in every state. In EQUALIZE a decision with an open eye is
-taken only if settled(U) holds (see `Which classes run`_) or E reads 4096 in
-U. Until then the decision is judged but not taken. It updates S, C and E
+it is closed, in every state. In EQUALIZE, while ``FFE_HOLD.ENABLE`` and
+``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
+only if settled(U) holds (see `Which classes run`_) or E reads 4096 in U.
+Until then the decision is judged but not taken. It updates S, C and E
 as a taken one would (see `Lock detector`_) but leaves P, T and I alone.
 So a slave whose eye first opens in beat n keeps its phase to beat
 n + 4096 at the earliest, and any closed eye on the way restarts the wait.
@@ -1577,7 +1584,7 @@ decision n from cycle U + 1.
      - ``T0(n + 8) + SEC_TIMING_PAIRS_READ`` (13) for decision n
    * - ``TIMING_CFG.KP_SHIFT``
      - U - 1
-   * - ``TIMING_CFG.KI_SHIFT``
+   * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``
      - U
    * - ``CTRL.MASTER``, ``train_state``, ``PHASE_CFG.MASTER_CODE``,
        ``LOCK_CFG.WINDOW``
@@ -2387,7 +2394,8 @@ ignore writes.
      - SOURCE
      - RW
      - 1
-     - 1 to keep the tap's live value from the cycle the loop settles, 0
+     - 1 to keep the tap's live value from the cycle the loop settles
+       (with ENABLE set, EQUALIZE then keeps the phase until it settles), 0
        to hold VALUE
    * -
      -

@@ -3,8 +3,9 @@
 // proportional and integral filter turns the sum over the selected pairs into
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
 // phase_code. In EQUALIZE a beat moves the phase only while the eye is open,
-// with every selected pair within two levels of its decisions, and only once
-// the eye has stayed open for the lock wait. Lock needs a leaky average of the
+// with every selected pair within two levels of its decisions, and, while the
+// first precursor hold waits for the loop, only once the eye has stayed open
+// for the lock wait. Lock needs a leaky average of the
 // detector that stayed inside LOCK_CFG.WINDOW, with the eye open, for the
 // whole wait and an integral term below the frequency limit, so a loop whose
 // phase keeps turning cannot claim it.
@@ -23,6 +24,7 @@ module sec_timing #(
     input wire [ `SEC_TIMING_SHIFT_W-1:0] cfg_ki_shift,
     input wire [        `SEC_PHASE_W-1:0] cfg_phase_master,
     input wire [`SEC_TIMING_WINDOW_W-1:0] cfg_lock_window,
+    input wire                            cfg_hold_live,
     input wire [        `SEC_STATE_W-1:0] train_state,
 
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
@@ -215,13 +217,15 @@ module sec_timing #(
   wire judge = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
   wire closed = loop_valid_reg && run && !eye_open;
 
-  // Open eyes in a row. In EQUALIZE the phase stays put until LOCK_WAIT of
-  // them have passed, so the FFE converges at the start phase with every tap
-  // free, and the first precursor hold then anchors it before the phase moves.
+  // Open eyes in a row. While the first precursor hold waits to take its
+  // live value, the phase stays put in EQUALIZE until LOCK_WAIT of them have
+  // passed, so the FFE converges at the start phase with every tap free and
+  // the hold anchors it before the phase moves. A programmed hold needs no
+  // wait, and a loop facing a frequency offset should not sit still.
   reg [COUNT_W-1:0] open_count_reg;
   reg settle_done_reg;
   wire open_full = (open_count_reg == LOCK_WAIT);
-  wire take = judge && (train_state != ST_EQUALIZE || settle_done_reg || open_full);
+  wire take = judge && (train_state != ST_EQUALIZE || !cfg_hold_live || settle_done_reg || open_full);
 
   always @(posedge clk) begin
     if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};

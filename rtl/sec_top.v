@@ -237,6 +237,7 @@ module sec_top #(
   wire timing_lock;
   wire lock_lost;
   wire timing_settled;
+  wire timing_hold_live = cfg_ffe_hold_en && cfg_hold_source;
   wire ovf_timing;
 
   // Events
@@ -776,6 +777,7 @@ module sec_top #(
       .cfg_ki_shift    (cfg_ki_shift),
       .cfg_phase_master(cfg_phase_master),
       .cfg_lock_window (cfg_lock_window),
+      .cfg_hold_live   (timing_hold_live),
       .train_state     (train_state),
       .dec_level       (dec_level),
       .slc_valid       (m_decision_valid),

@@ -549,6 +549,11 @@ class SegmentEngine:
             return None
         return levels.tolist(), softs.tolist(), self.hat[self.pad + n].tolist()
 
+    def _hold_live(self):
+        """FFE_HOLD.ENABLE and SOURCE set: the first precursor hold waits for the loop to settle."""
+        hold = sec("REG_FFE_HOLD")
+        return bool(self.controls.field(hold, 31, 1) and self.controls.field(hold, 30, 1))
+
     def _timing_step(self, cycle):
         controls = self.controls
         master = controls.ctrl("MASTER")
@@ -574,7 +579,7 @@ class SegmentEngine:
         lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
-            present, open_eye, self.seq.state == EQUALIZE)
+            present, open_eye, self.seq.state == EQUALIZE and self._hold_live())
         # settled(t + 1), which the first precursor hold follows
         if self.timing.settled != self.loop_settled:
             self.loop_settled = self.timing.settled

@@ -78,8 +78,9 @@ class TimingLoop:
         """Returns (lock_lost in the next cycle, integrator saturated).
 
         present says a decision reached the filter in this cycle; z is None for one
-        the loop does not judge, which clears the count all the same. In EQUALIZE a
-        judged decision moves the phase only once the loop has settled, or with
+        the loop does not judge, which clears the count all the same. With equalize
+        (the state EQUALIZE while the first precursor hold waits for its live value)
+        a judged decision moves the phase only once the loop has settled, or with
         LOCK_WAIT open eyes in a row before it, but S and C see it either way."""
         if present is None:
             present = z is not None

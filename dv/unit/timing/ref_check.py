@@ -71,8 +71,8 @@ check("code step every 78 symbols at 100 ppm", round(1 / 0.0128), 78)
 
 # The step of decision n shows on phase_code from U + 1 = T0(n + 8) + 17. The
 # beat in cycle 10 is the first after reset, so the loop starts after its U.
-def first_steps(second_soft, state=TRACK, since=15):
-    ref = TimingRef()
+def first_steps(second_soft, state=TRACK, since=15, hold_live=1):
+    ref = TimingRef(hold_live=hold_live)
     codes = []
     beats = {10: [(8, 256 + 384, 1)] * PAIRS, 11: [(8, second_soft, -1)] * PAIRS}
     for cycle in range(40):
@@ -90,6 +90,7 @@ check("first phase step (beat in cycle 11, U in 15)", moved, [16])
 check("phase of z = 4 * 384 at KP_SHIFT 0", codes[16], (4 * 384 << 9) >> FRAC_W)
 # In EQUALIZE the phase waits for WAIT open eyes in a row
 check("no step in EQUALIZE before the settling", first_steps(256, EQUALIZE, since=9)[1], [])
+check("the same without a live hold", first_steps(256, EQUALIZE, since=9, hold_live=0)[1], [16])
 check("no step from decisions sliced on PAM16 before EQUALIZE", first_steps(256, EQUALIZE)[1], [])
 
 

@@ -26,6 +26,8 @@ module tb_timing;
   reg  [                 4:0] cfg_ki_shift = 5'd16;
   reg  [    `SEC_PHASE_W-1:0] cfg_phase_master = '0;
   reg  [                15:0] cfg_lock_window = 16'h0100;
+  // The first precursor hold waiting for the loop, fixed for a run (+hold_live)
+  reg                         cfg_hold_live = 1'b0;
   reg  [    `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
   reg  [   PAIRS*LEVEL_W-1:0] dec_level = '0;
   reg                         slc_valid = 1'b0;
@@ -48,6 +50,7 @@ module tb_timing;
       .cfg_ki_shift    (cfg_ki_shift),
       .cfg_phase_master(cfg_phase_master),
       .cfg_lock_window (cfg_lock_window),
+      .cfg_hold_live   (cfg_hold_live),
       .train_state     (train_state),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
@@ -315,7 +318,8 @@ module tb_timing;
     if (!$value$plusargs("trace=%s", trace_file)) $fatal(1, "no +trace=<file>");
     trace_fd = $fopen(trace_file, "w");
     if (trace_fd == 0) $fatal(1, "cannot write %s", trace_file);
-    $fdisplay(trace_fd, "# thp=%0d", THP);
+    cfg_hold_live = $test$plusargs("hold_live");
+    $fdisplay(trace_fd, "# thp=%0d hold_live=%0d", THP, cfg_hold_live);
     if ($value$plusargs("case=%s", case_file)) replay(case_file);
     else if ($test$plusargs("closed")) begin
       if (THP != 0) $fatal(1, "the closed loop runs in the DFE build only");

@@ -9,7 +9,7 @@ TIMING_RAND   := +verilator+rand+reset+2
 TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 modes_200 \
                  integral_400 integral_200 restart_400 restart_200
 TIMING_THP    := unit_400 unit_200 sat_400
-TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200
+TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200 settle_400 settle_200
 TIMING_SPIN   := spin_400 spin_200 slip_400 spin_2500_400 spin_2500_200 spin_5000_400 \
                  spin_5000_200
 
@@ -52,13 +52,14 @@ test-timing_$(1): $(TIMING_DIR)/$(2)/Vtb_timing $(TIMING_PY)
 	cd dv/unit/timing && $(PYTHON) timing_case.py --case $(3) --seed $(4) --thp $(5) \
 	  --out $(abspath $(TIMING_DIR))/$(1).txt $(7)
 	$(TIMING_DIR)/$(2)/Vtb_timing $(TIMING_RAND) +verilator+seed+$(4) \
-	  +case=$(TIMING_DIR)/$(1).txt +trace=$(TIMING_DIR)/$(1).trace
+	  +case=$(TIMING_DIR)/$(1).txt +trace=$(TIMING_DIR)/$(1).trace $(8)
 	cd dv/unit/timing && $(PYTHON) timing_check.py $(abspath $(TIMING_DIR))/$(1).trace $(6)
 endef
-# The unit cases run longer than the rest, because EQUALIZE holds the phase
-# for the first open eyes of every start
-$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 120000))
-$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 80000))
+# The unit cases run with the first precursor hold waiting for the loop, and
+# longer than the rest, because EQUALIZE then holds the phase for the first
+# open eyes of every start
+$(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 120000,+hold_live))
+$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 80000,+hold_live))
 $(eval $(call TIMING_TEST,lock_400,dfe,lock_400,73,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,lock_200,dfe,lock_200,74,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,sat_400,dfe,sat_400,75,0,--min ovf=1000 --min wrap=100))
@@ -80,7 +81,7 @@ test-timing_$(1): $(TIMING_DIR)/dfe/Vtb_timing $(TIMING_PY)
 	$(TIMING_DIR)/dfe/Vtb_timing $(TIMING_RAND) +verilator+seed+$(2) +closed $(3) \
 	  +trace=$(TIMING_DIR)/$(1).trace
 	cd dv/unit/timing && $(PYTHON) timing_check.py $(abspath $(TIMING_DIR))/$(1).trace \
-	  --min taken=20000 --min lock_rise=1
+	  --min taken=20000 --min lock_rise=1 $(4)
 endef
 $(eval $(call TIMING_CLOSED_TEST,drift_400,82,+rate=0 +ppm=100 +offset=40 +cycles=60000))
 $(eval $(call TIMING_CLOSED_TEST,drift_200,83,+rate=1 +ppm=100 +offset=-50 +noise_milli=300 +cycles=120000))
@@ -91,6 +92,12 @@ $(eval $(call TIMING_CLOSED_TEST,step_200,85,+rate=1 +ppm=100 +offset=90 +step_c
 # and a postcursor three times the cursor fades over about 1,000 symbols
 $(eval $(call TIMING_CLOSED_TEST,acquire_400,88,+rate=0 +ppm=100 +offset=-30 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +cycles=60000))
 $(eval $(call TIMING_CLOSED_TEST,acquire_200,89,+rate=1 +ppm=-100 +offset=35 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +noise_milli=300 +cycles=120000))
+
+# The same with the first precursor hold waiting for the loop, where EQUALIZE
+# keeps the phase until 4,096 eyes in a row were open (here the noisy eye
+# keeps it to TRACK) while the offset drifts, so lock may come that much later
+$(eval $(call TIMING_CLOSED_TEST,settle_400,88,+rate=0 +ppm=100 +offset=-30 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +cycles=60000 +hold_live,--lock-within 16096 --min settling=200))
+$(eval $(call TIMING_CLOSED_TEST,settle_200,89,+rate=1 +ppm=-100 +offset=35 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +noise_milli=300 +cycles=120000 +hold_live,--lock-within 16096 --min settling=200))
 
 # Offsets far past 100 ppm, where lock must never rise. At 1,500 and 2,000 ppm
 # the loop follows and turns the phase by about a fifth of a code a symbol,

@@ -37,7 +37,7 @@ def read_trace(path):
 
 
 def compare(header, rows, limit=20):
-    ref = TimingRef(thp=header.get("thp", 0))
+    ref = TimingRef(thp=header.get("thp", 0), hold_live=header.get("hold_live", 0))
     errors = []
     outputs = []
     for cycle, (values, _) in enumerate(rows):
@@ -62,7 +62,7 @@ def compare(header, rows, limit=20):
     return ref.stats, errors, outputs
 
 
-def judge_closed(header, rows, outputs):
+def judge_closed(header, rows, outputs, lock_within=12000):
     """Targets of the closed-loop runs: lock, residual error, frequency, wraps."""
     problems = []
     rate = header["rate"]
@@ -75,12 +75,12 @@ def judge_closed(header, rows, outputs):
     cycles_per_beat = rate + 1
     report = {}
 
-    # Lock within 12,000 symbols of the loop start, and held at the end
+    # Lock within 12,000 symbols of the loop start (or as given), and held at the end
     first_lock = lock_cycles[0] if lock_cycles else None
     report["first_lock_symbols"] = None if first_lock is None else \
         (first_lock - loop_start) // cycles_per_beat
-    if first_lock is None or first_lock - loop_start > 12000 * cycles_per_beat:
-        problems.append(f"no lock within 12,000 symbols (first lock {report['first_lock_symbols']})")
+    if first_lock is None or first_lock - loop_start > lock_within * cycles_per_beat:
+        problems.append(f"no lock within {lock_within:,} symbols (first lock {report['first_lock_symbols']})")
     if not outputs[-1][1]:
         problems.append("not locked at the end")
 
@@ -150,6 +150,8 @@ def main():
     parser.add_argument("trace")
     parser.add_argument("--min", action="append", default=[], metavar="STAT=COUNT",
                         help="least count of a reference event the run must show")
+    parser.add_argument("--lock-within", type=int, default=12000, metavar="SYMBOLS",
+                        help="symbols from the loop start to the first lock")
     parser.add_argument("--no-lock", action="store_true",
                         help="closed loop beyond the lock limits: lock must never rise")
     args = parser.parse_args()
@@ -178,7 +180,7 @@ def main():
             print("FAIL:", problem)
         failed = failed or bool(problems)
     elif header.get("mode") == "closed":
-        problems, report = judge_closed(header, rows, outputs)
+        problems, report = judge_closed(header, rows, outputs, args.lock_within)
         print(f"closed loop: {report}")
         for problem in problems:
             print("FAIL:", problem)

@@ -91,8 +91,9 @@ class UndefinedDetector(Exception):
 
 
 class TimingRef:
-    def __init__(self, thp=0):
+    def __init__(self, thp=0, hold_live=1):
         self.thp = thp
+        self.hold_live = hold_live    # FFE_HOLD.ENABLE and SOURCE, fixed for a run
         self.z_w = z_width(thp)
         self.level_w = level_width(thp)
         self.previous_level = None    # dec_level of the cycle before
@@ -185,9 +186,9 @@ class TimingRef:
             inputs.state == EQUALIZE and sliced != EQUALIZE))
         gated = inputs.state == EQUALIZE and closed
         judge = run and bool(arriving) and not gated
-        # In EQUALIZE the phase waits for WAIT open eyes in a row, but S and C do not
+        # In EQUALIZE a live hold keeps the phase for WAIT open eyes in a row, but not S and C
         full = self.open_count == WAIT
-        take = judge and (inputs.state != EQUALIZE or self.settled or full)
+        take = judge and (inputs.state != EQUALIZE or not self.hold_live or self.settled or full)
         self.stats["settling"] += int(judge and not take)
         self.stats["closed"] += int(run and gated)
         self.stats["closed_track"] += int(closed and not gated)
