@@ -91,9 +91,11 @@ running. The units, each with its own unit tests:
   as long as the one before, per-pair MSE, SNR and cancellation monitors with
   8 fraction bits below the sample, checks, divergence and retrain
 - the timing loop with lock detection, driving `phase_code` in slave mode,
-  which in EQUALIZE takes a decision only while the eye is open; the first
-  FFE precursor adapts freely until the loop first claims lock and is then
-  held at its own live value; lock needs the detector average inside its
+  which in EQUALIZE takes a decision only while the eye is open; with the
+  reset `FFE_HOLD` it keeps the phase still in EQUALIZE until the eye has
+  been open for 4,096 decisions in a row, the first FFE precursor adapts
+  freely until then and is held at its own live value from the first
+  decision the loop takes; lock needs the detector average inside its
   window, the eye open on every selected pair for 4,096 decisions in a row
   and a frequency term below about 490 ppm, so a turning phase never claims
   it, and a slave that stays in TRACK without lock for `LOCK_LIMIT` symbols
