@@ -359,10 +359,17 @@ yet, and the row stays open until that test passes.
        At full size the same walk is slower, and the hold freezes a skewed
        first precursor just before TRACK.
      - high
-     - Open. The hold must not wait for lock alone. Keeping the phase still
-       in EQUALIZE until 4,096 decisions in a row have seen an open eye, and
-       taking the hold there, trains every early start tried but delays the
-       lock of the loaded-set tracking tests past their checks.
+     - While the first-precursor hold waits for its live value
+       (``FFE_HOLD.ENABLE`` and ``SOURCE`` set), the loop keeps the phase
+       still in EQUALIZE until 4,096 decisions in a row have seen an open
+       eye, and the hold takes the tap at the first decision the loop takes.
+       The held decisions still update the lock average and count, so lock
+       can come with the first decision taken. Counting only the moving
+       decisions would delay lock wherever EQUALIZE ends before the wait,
+       as in the loaded-set tracking tests (EQUALIZE of 4,096 beats), whose
+       count would start from 0 in TRACK. A programmed hold does not wait,
+       so a loop facing a frequency offset follows it from the first open
+       eye, as the tracking tests and the unit's closed loops do.
      - ``top_link_early``, ``top_link_thp_early``,
        ``top_link_thp_late_arm``, ``top_link_thp_retrain_armed``,
        ``top_link_mid_400_full``

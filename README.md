@@ -362,30 +362,34 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `top_link_mid_400_full`, which runs outside `make test`, reaches TRACK on
   both ports at beat 180,745 with both traces exact against the model, and
   then the slave's `phase_code` runs away, as described below.
-- A slave's acquisition in EQUALIZE depends on the phase it starts from.
-  On the mid cable at 400 MBd, a slave that starts sampling 15 codes or
-  more earlier than the linked tests' usual start slides its FFE main tap
-  into the precursor taps from the first open eye, with its loop following.
-  It never claims lock, so its first precursor is never held, and its
-  `phase_code` runs away (`top_link_thp_early`, and `top_link_early` in the
-  DFE build). Starts 20 and 50 codes later than usual train clean, and even
-  the usual start claims lock only about 36,000 beats into EQUALIZE. A slave
-  keeps its phase through INIT, so when two linked THP ports restart after a
-  late arm or a START while armed, the second start-up begins 33 codes
-  earlier than the first and fails the same way (`top_link_thp_late_arm`,
-  `top_link_thp_retrain_armed`). The restart itself is as specified, and a
-  `CTRL.RATE` change while both swaps are armed trains again at 200 MBd
-  (`top_link_thp_rate_armed`). The full-size `top_link_mid_400_full` shows
-  the same walk, only slower: the phase moves -141 codes with the FFE
-  following before the first lock, the hold then freezes a first precursor
-  at 0.85 of the main tap, and within about 50 beats of TRACK, where the
-  loop takes every decision without the eye gate, the phase runs away at
-  about 0.35 codes per symbol. Both traces of that run match the model. A
-  rule that keeps the phase still in EQUALIZE until 4,096 decisions in a row
-  have seen an open eye, and takes the hold there, trained every early start
-  tried, DFE and THP, with the phase moving at most one code, but it delays
-  lock in the loaded-set tracking tests past their checks (`top_track_ppm`,
-  `top_track_phase_step`), so it was not adopted.
+- The slave's start-up with the settling rule has not yet been run at the
+  top level. With the reset `FFE_HOLD` a slave now keeps its phase still in
+  EQUALIZE until the eye has been open for 4,096 decisions in a row, and its
+  first precursor is held from the first decision the loop takes. Without
+  that rule, a slave on the mid cable at 400 MBd that started sampling 15
+  codes or more earlier than the linked tests' usual start slid its FFE main
+  tap into the precursor taps from the first open eye, with its loop
+  following, never claimed lock, and its `phase_code` ran away
+  (`top_link_thp_early`, `top_link_early`). A slave keeps its phase through
+  INIT, so the linked THP restarts after a late arm or a START while armed
+  began 33 codes earlier and failed the same way (`top_link_thp_late_arm`,
+  `top_link_thp_retrain_armed`). These four stay on the known-failure list
+  until they have run with the rule. The same holds for the linked and
+  unaided start-ups that passed before it (`top_link`, `top_link_mid_200`,
+  `top_link_short_400`, `top_link_short_200`, the THP `top_link_thp*` runs,
+  `top_startup_mid_400`, `top_thp_startup_mid_400`, `top_track_step_unaided`,
+  `top_bad_set_retrain`, `top_thp_fext_track`), whose figures in this README
+  were measured without it. The full-size `top_link_mid_400_full`, also
+  measured without it, walked -141 codes before its first lock, froze a
+  first precursor at 0.85 of the main tap and ran away in TRACK at about
+  0.35 codes per symbol, with both traces matching the model. In the
+  timing unit's closed loop with a 100 ppm offset from the start of
+  EQUALIZE, the wait lets the phase drift, and lock comes 12,459 symbols
+  after the loop starts at 400 MBd and 11,311 at 200 MBd, against 7,698 and
+  7,560 without it (`timing_settle_400`, `timing_settle_200`,
+  `timing_acquire_400`, `timing_acquire_200`). Tests that program
+  `FFE_HOLD.VALUE`, such as the loaded-set tracking tests, do not wait, so
+  their loop runs as it did without the rule.
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
