@@ -370,6 +370,8 @@ yet, and the row stays open until that test passes.
        count would start from 0 in TRACK. A programmed hold does not wait,
        so a loop facing a frequency offset follows it from the first open
        eye, as the tracking tests and the unit's closed loops do.
-     - ``top_link_early``, ``top_link_thp_early``,
-       ``top_link_thp_late_arm``, ``top_link_thp_retrain_armed``,
-       ``top_link_mid_400_full``
+     - ``timing_ref``, ``timing_unit_400``, ``timing_unit_200``,
+       ``timing_settle_400``, ``timing_settle_200``; at the top
+       ``top_link_early``, ``top_link_thp_early``,
+       ``top_link_thp_late_arm``, ``top_link_thp_retrain_armed`` and
+       ``top_link_mid_400_full``, not yet run with the fix (known issue)
