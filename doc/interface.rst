@@ -1363,8 +1363,8 @@ of V or earlier is in it and none after. V is the cycle after the first
 decision the loop takes, or after E first reads ``SEC_TIMING_LOCK_WAIT`` if
 that comes first. INIT stops the loop, so
 every retrain takes the value afresh. A slave whose eye never stays open
-in EQUALIZE takes the value in its first cycle of TRACK (EXCHANGE in the THP
-build, if a decision is taken there). ``SOURCE``
+long enough in EQUALIZE settles at its first decision taken in EXCHANGE or
+TRACK. ``SOURCE``
 clear gives the programmed hold from the first cycle of EQUALIZE, for
 software that loads a known set. The reference model and its floating-point
 twin apply the same hold.
