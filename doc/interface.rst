@@ -1325,7 +1325,7 @@ at the first open eye either. A few PAM2 decisions within two levels
 of their levels come long before the FFE has converged, and a first
 precursor frozen at that point leaves the other taps only a poor constrained
 optimum. On the mid cable at 400 MBd the EQUALIZE MSE then stays near 1.2
-level squared, against 0.2 with the hold taken once the eye has stayed open.
+level squared, against 0.2 with the hold taken at lock.
 Nor may the loop move the phase while the tap is free, because the FFE
 follows the phase. A slave that starts sampling 15 codes or more early then
 slides its main tap into the precursor taps, with the loop following.
@@ -1346,8 +1346,8 @@ The loop has settled in cycle t, written settled(t), if in some cycle V
 before t the loop took a decision or the open count E (see `Phase
 detector`_) read ``SEC_TIMING_LOCK_WAIT``, and run holds in every cycle from
 V to t - 1. Lock (see `Lock detector`_) is never high without settled. The
-hold is on in cycle t + 1 if, in cycle t, the
-state is EQUALIZE, EXCHANGE or TRACK, ``CTRL.MASTER`` is clear,
+hold is on in cycle t + 1 if, in cycle t, the state is EQUALIZE, EXCHANGE or
+TRACK, ``CTRL.MASTER`` is clear,
 ``FFE_HOLD.ENABLE`` is set, and either ``FFE_HOLD.SOURCE`` is clear or
 settled(t) holds. While the hold is on in cycle t + 1:
 
@@ -1361,12 +1361,11 @@ and no update or exchange changes it. With the reset values (``ENABLE`` and
 value the tap has in cycle V + 1, so every FFE update that lands at the end
 of V or earlier is in it and none after. V is the cycle after the first
 decision the loop takes, or after E first reads ``SEC_TIMING_LOCK_WAIT`` if
-that comes first. INIT stops the loop, so
-every retrain takes the value afresh. A slave whose eye never stays open
-long enough in EQUALIZE settles at its first decision taken in EXCHANGE or
-TRACK. ``SOURCE``
-clear gives the programmed hold from the first cycle of EQUALIZE, for
-software that loads a known set. The reference model and its floating-point
+that comes first. INIT stops the loop, so every retrain takes the value
+afresh. A slave whose eye never stays open long enough in EQUALIZE settles
+at its first decision taken in EXCHANGE or TRACK. ``SOURCE`` clear gives the
+programmed hold from the first cycle of EQUALIZE, for software that loads a
+known set. The reference model and its floating-point
 twin apply the same hold.
 
 Update timing
