@@ -74,7 +74,11 @@ Unit tests
      - detector, loop filter and lock against a reference; lock under a
        100 ppm offset and phase steps in a closed loop; saturation and wraps;
        no lock while the phase turns at 1,500 and 2,000 ppm, following or
-       slipping; the lock wait restarted from the first cycle after reset
+       slipping; the lock wait restarted from the first cycle after reset;
+       with the live first-precursor hold, the phase kept in EQUALIZE for
+       4,096 open eyes in a row, a closed eye restarting that wait, and lock
+       at 100 ppm within 16,096 symbols (``timing_settle_400``,
+       ``timing_settle_200``)
      - in place
    * - sec_diag
      - capture with the hold, packet format, every ``empty`` value, wrap,
@@ -117,7 +121,8 @@ Unit tests
        changed (``csr_rate_swap``); no lock at 2,500 and 5,000 ppm at both
        rates (``timing_spin_2500_*``, ``timing_spin_5000_*``); a closed eye
        restarting the lock wait; the first precursor kept at its own value
-       from the loop's first decision
+       from the loop's first decision, which with the reset ``FFE_HOLD``
+       comes once the eye has been open for 4,096 decisions in a row
      - in place
 
 Top-level tests
