@@ -209,6 +209,7 @@ specification.
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols | `make test` (`timing_acquire_400`) |
+| The same with the live first-precursor hold, which keeps the phase in EQUALIZE until the eye has been open for 4,096 decisions in a row | lock after 12,459 symbols at 400 MBd, 11,311 at 200 MBd | `make test` (`timing_settle_400`, `timing_settle_200`) |
 | Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms) | `make test` (`timing_drift_400`, `timing_drift_200`) |
 | Far ends at 2,500 and 5,000 ppm, unit closed loop, both rates | no lock | `make test` (`timing_spin_2500_400`, `timing_spin_2500_200`, `timing_spin_5000_400`, `timing_spin_5000_200`) |
 | Fresh acquisition at 100 ppm in TRACK, slave, 64 echo and 32 NEXT taps, `STATUS.LOCK` polled every 128 beats | lock 4,144 beats after the loop restarts at 400 MBd, 4,140 at 200 MBd | `make test` (`top_track_ppm_lock`, `top_track_ppm_200`) |
