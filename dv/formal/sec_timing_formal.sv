@@ -1,4 +1,5 @@
-// Formal harness for the timing loop: the integrator saturates to its exact value, the lock average never wraps
+// Formal harness for the timing loop: the integrator saturates to its exact value, the lock average never wraps,
+// and lock never comes before the loop has settled
 `include "sec_defs.vh"
 
 module sec_timing_formal (
@@ -50,5 +51,18 @@ module sec_timing_formal (
   always @(*)
     if (checked && dut.run && dut.judge)
       assert ($signed(dut.average_next) == average_exact);
+
+  // The lock count never passes the open count, so lock never comes before
+  // settled. Both hold from the first reset on, not from any power-up state.
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) if (dut.reset) reset_seen <= 1'b1;
+
+  always @(*)
+    if (reset_seen) begin
+      assert (dut.open_count_reg <= `SEC_TIMING_LOCK_WAIT);
+      assert (dut.count_reg <= dut.open_count_reg);
+      assert (!dut.timing_lock || dut.timing_settled);
+    end
 
 endmodule

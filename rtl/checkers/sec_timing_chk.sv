@@ -96,6 +96,9 @@ module sec_timing_chk #(
   a_settled_take :
   assert property (@(posedge clk) disable iff (reset) take |=> timing_settled);
 
+  a_count_within_open :
+  assert property (@(posedge clk) disable iff (reset) count <= open_count);
+
   a_settled_lock :
   assert property (@(posedge clk) disable iff (reset) timing_lock |-> timing_settled);
 
