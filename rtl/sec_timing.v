@@ -2,11 +2,13 @@
 // value's distance from its level with the neighbouring decisions, and a
 // proportional and integral filter turns the sum over the selected pairs into
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
-// phase_code. In EQUALIZE a beat is taken only while the eye is open, with
-// every selected pair within two levels of its decisions. Lock needs a leaky
-// average of the detector that stayed inside LOCK_CFG.WINDOW, with the eye
-// open, for the whole wait and an integral term below the frequency limit, so
-// a loop whose phase keeps turning cannot claim it.
+// phase_code. In EQUALIZE a beat moves the phase only while the eye is open,
+// with every selected pair within two levels of its decisions, and, while the
+// first precursor hold waits for the loop, only once the eye has stayed open
+// for the lock wait. Lock needs a leaky average of the
+// detector that stayed inside LOCK_CFG.WINDOW, with the eye open, for the
+// whole wait and an integral term below the frequency limit, so a loop whose
+// phase keeps turning cannot claim it.
 
 `include "sec_defs.vh"
 
@@ -22,6 +24,7 @@ module sec_timing #(
     input wire [ `SEC_TIMING_SHIFT_W-1:0] cfg_ki_shift,
     input wire [        `SEC_PHASE_W-1:0] cfg_phase_master,
     input wire [`SEC_TIMING_WINDOW_W-1:0] cfg_lock_window,
+    input wire                            cfg_hold_live,
     input wire [        `SEC_STATE_W-1:0] train_state,
 
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
@@ -211,8 +214,24 @@ module sec_timing #(
 
   // Only EQUALIZE checks the eye
   wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
-  wire take = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
+  wire judge = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
   wire closed = loop_valid_reg && run && !eye_open;
+
+  // Open eyes in a row. While the first precursor hold waits to take its
+  // live value, the phase stays put in EQUALIZE until LOCK_WAIT of them have
+  // passed, so the FFE converges at the start phase with every tap free and
+  // the hold anchors it before the phase moves. A programmed hold needs no
+  // wait, and a loop facing a frequency offset should not sit still.
+  reg [COUNT_W-1:0] open_count_reg;
+  reg settle_done_reg;
+  wire open_full = (open_count_reg == LOCK_WAIT);
+  wire take = judge && (train_state != ST_EQUALIZE || !cfg_hold_live || settle_done_reg || open_full);
+
+  always @(posedge clk) begin
+    if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
+    else if (loop_valid_reg && !eye_open) open_count_reg <= {COUNT_W{1'b0}};
+    else if (loop_valid_reg && !open_full) open_count_reg <= open_count_reg + 1'b1;
+  end
 
   wire [  INT_W:0] integrator_sum = {integrator_reg[INT_W-1], integrator_reg} +
       {{(INT_W + 1 - Z_W) {loop_input_reg[Z_W-1]}}, loop_input_reg};
@@ -268,7 +287,7 @@ module sec_timing #(
       average_next = {AVG_W{1'b0}};
       count_next   = {COUNT_W{1'b0}};
     end else begin
-      if (take) begin
+      if (judge) begin
         average_next = average_reg + {{LEAK{loop_input_reg[Z_W-1]}}, loop_input_reg} - average_leak;
         if (!in_window) count_next = {COUNT_W{1'b0}};
         else if (!waited) count_next = count_reg + 1'b1;
@@ -281,11 +300,10 @@ module sec_timing #(
 
   wire lock_next = run && waited && in_window && steady;
 
-  // Loop has claimed lock since it last started. The first precursor hold
-  // waits for this, because the first open eye can come long before the FFE
-  // has converged, and a tap frozen there keeps the rest of the FFE from it.
-  reg  locked_once_reg;
-  wire locked_once_next = run && (locked_once_reg || lock_next);
+  // Loop has taken a decision, or could have, since it last started. The
+  // first precursor hold follows this. Lock counts only open eyes, so it can
+  // never come before it.
+  wire settle_done_next = run && (settle_done_reg || take || open_full);
 
   always @(posedge clk) begin
     if (reset) begin
@@ -297,7 +315,7 @@ module sec_timing #(
       count_reg       <= {COUNT_W{1'b0}};
       lock_reg        <= 1'b0;
       lost_reg        <= 1'b0;
-      locked_once_reg <= 1'b0;
+      settle_done_reg <= 1'b0;
     end else begin
       phase_reg       <= phase_next;
       integral_reg    <= integral_next;
@@ -307,14 +325,14 @@ module sec_timing #(
       count_reg       <= count_next;
       lock_reg        <= lock_next;
       lost_reg        <= lock_reg && run && !lock_next;
-      locked_once_reg <= locked_once_next;
+      settle_done_reg <= settle_done_next;
     end
   end
 
   assign phase_code = phase_reg[ACC_W-1:FRAC_W];
   assign timing_lock = lock_reg;
   assign lock_lost = lost_reg;
-  assign timing_settled = locked_once_reg;
+  assign timing_settled = settle_done_reg;
   assign ovf_timing = ovf_reg;
 
 endmodule
