@@ -295,6 +295,27 @@ Top-level tests
        ports must reach TRACK clean
      - failing: the slave's FFE slides with its loop and it never locks
        (known issue)
+   * - top_link_late, top_link_early_200
+     - ``top_link`` with the slave starting half a symbol late
+       (``+slave_offset=64``), and ``top_link_mid_200`` with it starting 33
+       codes earlier than usual (``+slave_offset=-23``). Both ports must
+       reach TRACK clean, as in ``top_link``
+     - top_link_early_200 in place; top_link_late failing: the slave loses
+       lock in TRACK and the decisions of both ports are wrong (known issue)
+   * - top_link_ppm
+     - ``top_link`` with the two ports' clocks 100 ppm apart from reset
+       (``+ppm=100``). The slave must lock in TRACK and hold lock, and both
+       ports make no symbol errors after lock
+     - failing: the far end drifts past the span of the link cable model in
+       CANCEL, before the slave's loop acquires (known issue)
+   * - ``make link-sweep`` (outside ``make test``)
+     - the slave's start offset from -64 to 64 codes in steps of 16 and at
+       the usual 10, DFE and THP builds, mid cable at 400 and 200 MBd, each
+       case run with the checks of ``top_link`` or ``top_link_thp``. One
+       line per case gives the beat each port reached TRACK, the slave's
+       lock beat, the symbol errors, the movement of ``phase_code`` and the
+       model's verdict on both traces, and any failing case fails the target
+     - in place
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change

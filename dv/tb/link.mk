@@ -5,7 +5,8 @@
 # full-size start-up acceptance.
 
 TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_200 \
-                  top_link_long_400 top_link_long_200 top_link_early
+                  top_link_long_400 top_link_long_200 top_link_early top_link_late \
+                  top_link_early_200 top_link_ppm
 TESTS += $(TOP_TESTS_LINK)
 TOP_TESTS_LINK += top_link_mid_400_full
 
@@ -43,9 +44,14 @@ $(LINK_OUT)/thp/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) $(LINK_THP_RTL) rtl/se
 
 link_dir = $(if $(filter %_full,$(1)),full,obj)
 
-# top_link_early is top_link with the slave sampling 33 codes earlier, where
-# the THP build's top_link_thp_early starts as well
-link_args = $(if $(filter top_link_early,$(1)),+test=top_link +slave_offset=-23,+test=$(patsubst %_full,%,$(1)))
+# Tests that run another test's line with the slave's start or clock moved.
+# top_link_early samples 33 codes earlier than top_link, where the THP build's
+# top_link_thp_early starts as well, and top_link_late half a symbol late.
+link_args_top_link_early    := +test=top_link +slave_offset=-23
+link_args_top_link_late     := +test=top_link +slave_offset=64
+link_args_top_link_early_200 := +test=top_link_mid_200 +slave_offset=-23
+link_args_top_link_ppm      := +test=top_link +ppm=100
+link_args = $(or $(link_args_$(1)),+test=$(patsubst %_full,%,$(1)))
 
 # Each port writes its own trace, and the model replays both
 .PHONY: $(addprefix test-,$(TOP_TESTS_LINK))
@@ -69,7 +75,7 @@ $(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
 	@mkdir -p $(LINK_OUT)
 	@flock $(LINK_OUT)/thp.lock $(MAKE) --no-print-directory $(LINK_OUT)/thp/Vsec_tb_link
 	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
-	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/thp/Vsec_tb_link +test=$* +trace_name=$* \
+	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/thp/Vsec_tb_link $(call link_args,$*) +trace_name=$* \
 	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
 	@for port in master slave; do \
 	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
@@ -78,3 +84,18 @@ $(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
 	    echo "$(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace"; \
 	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
 	done; exit $$status
+
+# Start-phase sweep outside make test: the slave's start offset in codes over
+# both builds, mid cable, both rates, in parallel
+SWEEP_OFFSETS ?= -64 -48 -32 -16 0 10 16 32 48 64
+SWEEP_JOBS    ?= 4
+SWEEP_PPM     ?= 0
+
+.PHONY: link-sweep
+link-sweep:
+	@mkdir -p $(LINK_OUT)
+	@flock $(LINK_OUT)/obj.lock $(MAKE) --no-print-directory $(LINK_OUT)/obj/Vsec_tb_link
+	@flock $(LINK_OUT)/thp.lock $(MAKE) --no-print-directory $(LINK_OUT)/thp/Vsec_tb_link
+	@$(PYTHON) dv/tb/link_sweep.py --out $(LINK_OUT)/sweep --dfe $(LINK_OUT)/obj/Vsec_tb_link \
+	    --thp $(LINK_OUT)/thp/Vsec_tb_link --cases dv/tests/cases --offsets "$(SWEEP_OFFSETS)" \
+	    --ppm $(SWEEP_PPM) --jobs $(SWEEP_JOBS)

@@ -931,8 +931,8 @@ module sec_tb_link #(
   endtask
 
   // From reset to TRACK with the sets exchanged on time
-  task automatic test_link_thp(string name, string cable, int rate);
-    link_start(name, cable, rate, slave_offset, 0, 1);
+  task automatic test_link_thp(string name, string cable, int rate, int ppm);
+    link_start(name, cable, rate, slave_offset, ppm, 1);
     // At 200 MBd the CTRL.RATE write restarts each port out of its first
     // INIT with one retrain_req, which is not the exchange under test
     repeat (4) @(posedge clk);
@@ -1074,7 +1074,7 @@ module sec_tb_link #(
       "top_link_thp_rate_armed": test_link_thp_armed_restart(name, 1'b1);
       "top_link_thp_early": begin
         slave_offset = EARLY_OFFSET;
-        test_link_thp(name, "mid", 400);
+        test_link_thp(name, "mid", 400, 0);
       end
       default: begin
         string cable, rest;
@@ -1102,7 +1102,7 @@ module sec_tb_link #(
           $fatal(1, "unknown test %s", name);
         if (!thp_test && THP != 0) $fatal(1, "%s needs the DFE build", name);
         void'($value$plusargs("ppm=%d", ppm));
-        if (thp_test) test_link_thp(name, cable, rate);
+        if (thp_test) test_link_thp(name, cable, rate, ppm);
         else test_link(name, cable, rate, slave_offset, ppm);
       end
     endcase

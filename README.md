@@ -162,6 +162,7 @@ linked start-ups and the mutant rows of the FEXT rebuild.
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
 | `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
+| `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_JOBS=4]` | the two linked ports from reset values with the slave starting -64 to 64 codes off, DFE and THP builds, mid cable at both rates, up to four cases at a time, one line per case, failing on any failing case; outside `make test` |
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
 only appends. A new row is pending and becomes active once its unit's own
@@ -384,6 +385,21 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   tried, DFE and THP, with the phase moving at most one code, but it delays
   lock in the loaded-set tracking tests past their checks (`top_track_ppm`,
   `top_track_phase_step`), so it was not adopted.
+- The start-phase sweep (`make link-sweep`) shows the DFE build's slave
+  failing at both ends of the range on the mid cable at 400 MBd. Starting
+  32 codes early it runs away in EQUALIZE, and starting 64 codes early it
+  reaches TRACK and then runs away. Starting half a symbol late
+  (`top_link_late`) it reaches TRACK and claims lock, loses lock 454 beats
+  later with its `phase_code` 111 codes back, and both ports get most
+  decisions wrong. Starts 0 and 32 codes late train clean, as does a start
+  23 codes early at 200 MBd (`top_link_early_200`). Every trace of the
+  sweep matches the model.
+- Two linked ports whose clocks are 100 ppm apart from reset
+  (`top_link_ppm`) cannot be run yet. The slave's loop only acquires in
+  EQUALIZE, and by then the far end has drifted past the 4 symbols of
+  sampling margin that the link cable model spans, so the testbench stops
+  in CANCEL. How a slave's start-up absorbs a frequency offset before
+  EQUALIZE is not yet specified.
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
