@@ -315,7 +315,8 @@ Top-level tests
        line per case gives the beat each port reached TRACK, the slave's
        lock beat, the symbol errors, the movement of ``phase_code`` and the
        model's verdict on both traces, and any failing case fails the target
-     - in place
+     - in place; failing on the early starts and on the DFE build's start
+       half a symbol late (known issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change

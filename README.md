@@ -385,15 +385,16 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   tried, DFE and THP, with the phase moving at most one code, but it delays
   lock in the loaded-set tracking tests past their checks (`top_track_ppm`,
   `top_track_phase_step`), so it was not adopted.
-- The start-phase sweep (`make link-sweep`) shows the DFE build's slave
-  failing at both ends of the range on the mid cable at 400 MBd. Starting
-  32 codes early it runs away in EQUALIZE, and starting 64 codes early it
-  reaches TRACK and then runs away. Starting half a symbol late
-  (`top_link_late`) it reaches TRACK and claims lock, loses lock 454 beats
-  later with its `phase_code` 111 codes back, and both ports get most
-  decisions wrong. Starts 0 and 32 codes late train clean, as does a start
-  23 codes early at 200 MBd (`top_link_early_200`). Every trace of the
-  sweep matches the model.
+- The start-phase sweep (`make link-sweep`) on the mid cable at 400 MBd
+  shows the DFE build's slave running away in EQUALIZE from every start 16
+  to 48 codes early, and reaching TRACK and then running away from 64 codes
+  early. Starting half a symbol late (`top_link_late`) it reaches TRACK and
+  claims lock, loses lock 454 beats later with its `phase_code` 111 codes
+  back, and both ports get most decisions wrong. Starts from 0 to 48 codes
+  late train clean, as does a start 23 codes early at 200 MBd
+  (`top_link_early_200`). The THP build's slave runs away in EQUALIZE from
+  32 codes early and trains clean from 64 codes early and from 32 and 64
+  codes late. Every trace of the sweep matches the model.
 - Two linked ports whose clocks are 100 ppm apart from reset
   (`top_link_ppm`) cannot be run yet. The slave's loop only acquires in
   EQUALIZE, and by then the far end has drifted past the 4 symbols of
