@@ -391,8 +391,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   early. Starting half a symbol late (`top_link_late`) it reaches TRACK and
   claims lock, loses lock 454 beats later with its `phase_code` 111 codes
   back, and both ports get most decisions wrong. Starts from 0 to 48 codes
-  late train clean, as does a start 23 codes early at 200 MBd
-  (`top_link_early_200`). The THP build's slave runs away in EQUALIZE from
+  late train clean. At 200 MBd starts 23 and 32 codes early train clean
+  (`top_link_early_200`), but from 64 codes early the slave reaches TRACK
+  and never locks, with 107 wrong decisions on one pair. The THP build's slave runs away in EQUALIZE from
   32 codes early and trains clean from 64 codes early and from 32 and 64
   codes late. Every trace of the sweep matches the model.
 - Two linked ports whose clocks are 100 ppm apart from reset
