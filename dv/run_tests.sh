@@ -17,7 +17,21 @@ run_one() {
 }
 export -f run_one
 export build
-results=$(printf '%s\n' "$@" | xargs -P "${TEST_JOBS:-4}" -I{} bash -c 'run_one {}')
+
+# The slowest tests start first, so that none is left running alone at the end
+first=dv/slow_tests.txt
+order() {
+    local name
+    if [ -f "$first" ]; then
+        for name in $(sed -e 's/[[:space:]]*#.*//' "$first"); do
+            printf '%s\n' "$@" | grep -qx "$name" && echo "$name"
+        done
+        printf '%s\n' "$@" | grep -vxF -f <(sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$first")
+    else
+        printf '%s\n' "$@"
+    fi
+}
+results=$(order "$@" | xargs -P "${TEST_JOBS:-4}" -I{} bash -c 'run_one {}')
 cpu_total=0
 while read -r verdict name wall cpu; do
     [ -z "${verdict:-}" ] && continue
