@@ -529,8 +529,7 @@ ALWAYS_OPEN = (1 << sec("IRQ_OVF_FFE")) | (1 << sec("IRQ_OVF_SLICER"))
 
 def compare_irq(run, trace):
     """'irq: ...' on a difference, otherwise a note of what was compared."""
-    if not trace.irq:
-        return "irq not traced"
+    # A trace without Q records had irq low throughout, so it is compared too
     expected = run.expected_irq(ALWAYS_OPEN | run.open_events)
     if expected is None:
         return "irq not compared (an enabled cause has open timing)"

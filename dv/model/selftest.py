@@ -460,6 +460,7 @@ def test_checker(out):
             [(t.writes[-3][0], 1), (t.writes[-2][0] + 1, 0)]),
         "irq a cycle late": lambda t: t.irq.__setitem__(1, (t.irq[1][0] + 1, 1)),
         "irq never cleared": lambda t: t.irq.pop(2),
+        "irq never raised": lambda t: t.irq.clear(),
         "irq clear lost": lambda t: [t.writes.pop(i) for i, w in enumerate(t.writes)
                                      if w[1] == sec("REG_IRQ_STATUS")],
     }
