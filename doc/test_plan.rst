@@ -327,6 +327,25 @@ Top-level tests
        in EXCHANGE as above, and the timing run checks
        ``IRQ_STATUS.SET_READY``
      - in place
+   * - top_thp_track_ppm, top_thp_track_phase_step, top_thp_clip_adapt,
+       top_thp_clip_swap, top_thp_bad_set_retrain, top_thp_counters,
+       top_thp_irq_overflow
+     - the DFE-build tests without ``thp_`` on the THP build, each with its
+       own checks and the trace exact against the model. Where the DFE test
+       swaps in the cable's set in TRACK, the THP test first lets the armed
+       precoder swap of TRACK entry end, then swaps in the cable's THP
+       receive set and loads the cable's partner set into the partner
+       model's precoder. The retrain after the bad set passes EXCHANGE with
+       the testbench as software, and ``MSE_DIV_THRESH`` is lowered to 0.125
+       level squared for it, because the folded error of a wrong set
+       averages about 1/3 and never reaches the reset threshold of 1.
+       The modulo slicer takes up to two periods of 32 levels off z, so
+       ``top_thp_counters`` saturates MSE with samples of 300 on the identity
+       set, where z is 300. ``top_thp_irq_overflow`` raises ``OVF_SLICER``
+       with one sample of 500 on the identity set, and ``OVF_THP`` with the
+       training feedback filter at shift 0 in EQUALIZE in place of the DFE
+       update
+     - in place; top_thp_track_phase_step failing (known issue)
    * - top_diag_capture_{400,200}, top_impulse_diag_{400,200}
      - snapshots of every pair, first tap, count and ``empty`` value under
        random ready, SLAVEERROR between captures and swaps, and the latency

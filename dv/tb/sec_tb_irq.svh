@@ -78,7 +78,7 @@ task automatic irq_source_check(int index, string how);
   int errors_before = errors;
   mm_write(`SEC_REG_IRQ_ENABLE, 32'h0);
   mm_read(`SEC_REG_IRQ_STATUS, status);
-  if (status[`SEC_IRQ_OVF_THP])
+  if (status[`SEC_IRQ_OVF_THP] && index != `SEC_IRQ_OVF_THP)
     fail(THP != 0 ? "OVF_THP set, a training feedback update saturated" : "OVF_THP set in the DFE build");
   if (!status[index]) begin
     fail($sformatf("%s not raised (IRQ_STATUS %h)", irq_names[index], status));
@@ -283,6 +283,38 @@ task automatic overflow_run(int filter_class, int index, string how, mm_word_t g
   end
 endtask
 
+// The THP build's DFE class steps the training feedback filter, in EQUALIZE
+// only. Its run passes CANCEL and QUIET at 4,096 beats each, the cancellers
+// at their reset CANCEL steps so the open check passes, and then steps only
+// that filter, at shift 0.
+task automatic feedback_overflow_run(mm_word_t good_set[$]);
+  logic [31:0] status;
+  for (int c = 0; c < CLASSES; c++) begin
+    mm_write(`SEC_REG_STEP0 + 2 * (3 * c + ROW_CANCEL), step_reset[2*(3*c+ROW_CANCEL)]);
+    mm_write(`SEC_REG_STEP0 + 2 * (3 * c + ROW_CANCEL) + 1, step_reset[2*(3*c+ROW_CANCEL)+1]);
+    step_write(c, ROW_EQUALIZE, c == CLASS_DFE ? 0 : 31);
+  end
+  mm_write(`SEC_REG_CANCEL_LEN, PHASE_BEATS);
+  mm_write(`SEC_REG_EQUALIZE_LEN, 32'h000f_ffff);
+  training_checks_open();
+  wait_beats(64);
+  irq_clear_all();
+  training_start();
+  state_wait_exact(`SEC_ST_EQUALIZE, 4 * (8 + FLUSH + 2 * PHASE_BEATS), "INIT to EQUALIZE");
+  wait_beats(1500);
+  command_write(`SEC_CMD_HALT);
+  state_wait_exact(`SEC_ST_IDLE, 16, "HALT");
+
+  mm_read(`SEC_REG_IRQ_STATUS, status);
+  $display("training feedback in EQUALIZE: IRQ_STATUS %s", irq_bits_text(status));
+  coef_set = good_set;
+  coef_set_load(1'b1);
+  swap_request(`SEC_SWAP_RX);
+  swap_wait_done();
+  wait_beats(FLUSH + 200);
+  irq_source_check(`SEC_IRQ_OVF_THP, "training feedback shift 0 in EQUALIZE");
+endtask
+
 // Sources whose cycle the specification leaves open. The trace check leaves
 // irq alone once one of them is enabled, so the testbench follows it here.
 task automatic test_irq_overflow(string name);
@@ -323,6 +355,13 @@ task automatic test_irq_overflow(string name);
   wait_beats(16);
   irq_source_check(`SEC_IRQ_OVF_INGRESS, "TRIM_2 gain 0xFFF offset -512, one sample of 100");
 
+  // The fold takes off at most two periods of 32 levels, so a sample of 500
+  // on the identity set leaves the folded value far past the soft value's range
+  if (THP != 0) begin
+    pattern_put(1, 10'd500, 1);
+    irq_source_check(`SEC_IRQ_OVF_SLICER, "identity set, one sample of 500 on pair 1");
+  end
+
   // Cable line, adaptation in CANCEL one class at a time
   pattern_on = 1'b0;
   overflow_run(-1, 0, "", good_set);
@@ -330,9 +369,12 @@ task automatic test_irq_overflow(string name);
   overflow_run(CLASS_NEXT, `SEC_IRQ_OVF_CANCEL, "NEXT shift 0 in CANCEL", good_set);
   overflow_run(CLASS_FEXT, `SEC_IRQ_OVF_FEXT, "FEXT shift 0 in CANCEL", good_set);
   overflow_run(CLASS_FFE, `SEC_IRQ_OVF_FFE, "FFE shift 0 in CANCEL", good_set);
-  overflow_run(CLASS_DFE, `SEC_IRQ_OVF_SLICER, "DFE shift 0 in CANCEL", good_set);
-
-  irq_never_check(`SEC_IRQ_OVF_THP, "no precoder in the DFE build");
+  if (THP != 0) begin
+    feedback_overflow_run(good_set);
+  end else begin
+    overflow_run(CLASS_DFE, `SEC_IRQ_OVF_SLICER, "DFE shift 0 in CANCEL", good_set);
+    irq_never_check(`SEC_IRQ_OVF_THP, "no precoder in the DFE build");
+  end
   irq_report();
   test_end(name);
 endtask
@@ -433,6 +475,10 @@ task automatic test_counters(string name);
   state_wait_exact(`SEC_ST_CANCEL, 4 * (8 + FLUSH), "INIT to CANCEL");
   wait_beats(100);
   command_write(`SEC_CMD_HALT);
+  if (THP != 0) begin
+    thp_receive_set_load("mid", 400);
+    thp_partner_set_load("mid", 400);
+  end
 
   // A leak of 3 forgets the decisions made before the swap within a few
   // hundred beats, then the reset leak takes over from a settled value. The
@@ -454,7 +500,13 @@ task automatic test_counters(string name);
   monitors_settled("cable set, line idle", mse);
   foreach (mse[p]) if (mse[p] == 0 || mse[p] >= 32'h4000) fail($sformatf("MSE_%0d %h on the cable set", p, mse[p]));
 
-  // Samples far off every level saturate MSE and pull SNR to 0
+  // Samples far off every level saturate MSE and pull SNR to 0. The modulo
+  // slicer folds z by up to two periods first, so the THP build takes the
+  // identity set, on which a sample of 300 is z = 300 and its error saturates.
+  if (THP != 0) begin
+    identity_pattern_start();
+    stream_stop();
+  end
   pattern.delete();
   pattern_index = 0;
   for (int i = 0; i < 400; i++) pattern.push_back({PAIRS{i % 2 ? -10'sd300 : 10'sd300}});
@@ -568,6 +620,11 @@ task automatic test_bad_set_retrain(string name);
   set_swap_in();
   wait_beats(2000);
   training_reset_values();
+  // The folded error of the modulo slicer stays within one level while |z|
+  // is below 80, so in the THP build a wrong set averages about 1/3 level
+  // squared and never reaches the reset threshold of 1. We lower it to
+  // 0.125, well above the 0.04 of a good set.
+  if (THP != 0) mm_write(`SEC_REG_MSE_DIV, 32'h0000_2000);
   retrain_ctrl(1'b1);
   irq_clear_all();
   mm_write(`SEC_REG_IRQ_ENABLE, (32'd1 << `SEC_IRQ_DIVERGE) | (32'd1 << `SEC_IRQ_TRAIN_DONE));
@@ -593,6 +650,12 @@ task automatic test_bad_set_retrain(string name);
   if (!status[`SEC_IRQ_DIVERGE]) fail($sformatf("irq without DIVERGE (IRQ_STATUS %h)", status));
   mm_write(`SEC_REG_IRQ_STATUS, 32'd1 << `SEC_IRQ_DIVERGE);
 
+  // The partner restarts with us and precodes again only with our new set
+  if (THP != 0) begin
+    u_far.precode = 1'b0;
+    wait_state(`SEC_ST_EXCHANGE, RETRAIN_BOUND);
+    exchange_as_software(line_cable, line_rate);
+  end
   wait_state(`SEC_ST_TRACK, RETRAIN_BOUND);
   track_beat = u_sample_source.beats;
   $display("retrained to TRACK %0d beats after the bad set", track_beat - swap_beat);
@@ -607,6 +670,7 @@ task automatic test_bad_set_retrain(string name);
   end
   wait_beats(2 * `SEC_DIV_COUNT_RESET);
   order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK};
+  if (THP != 0) order.insert(5, `SEC_ST_EXCHANGE);
   states_expect(order, first_visit, "bad set");
   if (retrain_cycles.size() != 1)
     fail($sformatf("retrain_req high in %0d cycles, expected 1", retrain_cycles.size()));

@@ -62,6 +62,22 @@ function automatic bit is_precoder_word(logic [`SEC_MM_ADDR_W-1:0] address);
       offset < `SEC_OFS_THP + PAIRS * `SEC_THP_TAPS;
 endfunction
 
+// Receive words of the cable's THP set into the shadow bank
+task automatic thp_receive_set_load(string cable, int rate);
+  mm_word_t receive[$];
+  coef_set_read($sformatf("%s/coef_thp_%s_%0d.txt", cases_dir, cable, rate));
+  foreach (coef_set[i])
+    if (coef_set[i].address >= `SEC_LIVE_BASE && !is_precoder_word(coef_set[i].address))
+      receive.push_back(coef_set[i]);
+  coef_set = receive;
+  coef_set_load(1'b1);
+endtask
+
+task automatic thp_partner_set_load(string cable, int rate);
+  u_far.load_precoder($sformatf("%s/partner_thp_%s_%0d.txt", cases_dir, cable, rate));
+  u_far.precode = 1'b1;
+endtask
+
 // Precoder taps at the ends of the Q4.14 range
 typedef enum int {
   TAPS_LOW,
@@ -479,6 +495,15 @@ task automatic run_thp_test(string name, output bit found);
     // make compares its residual with the twin's (dv.model.fext_track)
     name == "top_thp_fext_track": test_thp_startup(name, "mid", 16000);
     name == "top_thp_fext_track_long": test_thp_startup(name, "long", 16000);
+    // The tracking and recovery tests of the DFE build, on the THP set and
+    // the partner set of the mid cable
+    name == "top_thp_track_ppm": test_track_ppm(name, 100, 16384);
+    name == "top_thp_track_phase_step": test_track_phase_step(name);
+    name == "top_thp_clip_adapt": test_clip_adapt(name, 400);
+    name == "top_thp_clip_swap": test_clip_swap(name, 400);
+    name == "top_thp_bad_set_retrain": test_bad_set_retrain(name);
+    name == "top_thp_counters": test_counters(name);
+    name == "top_thp_irq_overflow": test_irq_overflow(name);
     default: found = 1'b0;
   endcase
 endtask

@@ -75,7 +75,12 @@ endtask
 
 // The reduced build gets a line it can cancel completely, and the partner
 // follows our train_state from here on.
+string line_cable = "mid";
+int line_rate = 400;
+
 task automatic training_line(string cable, int rate);
+  line_cable = cable;
+  line_rate  = rate;
   line_setup(cable, rate);
   u_cable.truncate(ECHO_TAPS, NEXT_TAPS);
   u_far.follow_state = 1'b1;
@@ -284,8 +289,17 @@ task automatic training_to_track(string cable, int rate, bit master);
 endtask
 
 // The set swapped in during TRACK. A slave's timing loop starts from there.
+// In the THP build the armed precoder swap of TRACK entry must end first,
+// because the shadow bank refuses writes while it runs. The partner's
+// precoder then takes the cable's partner set, which is the only one the
+// loaded receive set fits.
 task automatic set_swap_in();
+  if (THP != 0) begin
+    swap_wait_done();
+    thp_receive_set_load(line_cable, line_rate);
+  end
   swap_request(`SEC_SWAP_RX);
+  if (THP != 0) thp_partner_set_load(line_cable, line_rate);
   swap_wait_done();
   if (!ctrl_written[`SEC_CTRL_MASTER]) timing_pairs(4'hf);
 endtask

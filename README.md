@@ -247,6 +247,10 @@ specification.
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 29 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 924 of 937, THP 946 of 965; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
+| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after +20 the loop settles 43.8 codes away with 6,690 of 8,192 decisions wrong (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
+| THP build, a bad set swapped in while tracking with `MSE_DIV_THRESH` at 0.125 level squared, then the retrain at reset values through EXCHANGE | `irq` with `DIVERGE` 4,541 beats after the swap (bound 20,000), TRACK again 193,219 beats after it (bound 400,000); MSE 0.045 to 0.053 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
+| THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 32.6 to 33.5 dB, printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
@@ -440,27 +444,32 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   out of memory with other jobs beside it (11 GB peak for the sec_txhist
   router).
 - The THP build runs at the top level at reduced size only (64 echo and 32
-  NEXT taps), and several requirements are exercised at the top level in
-  the DFE build alone: tracking at 100 ppm and phase steps while converged
-  (`top_track_*`), a clip burst freezing adaptation and one during a swap
-  (`top_clip_adapt`, `top_clip_swap`), a bad set written over MM and the
-  retrain after it (`top_bad_set_retrain`), a phase step right after echo
-  convergence (`top_track_step_after_cancel`), the reflection snapshot
-  (`top_diag_reflections_full`), the SNR and clip counters (`top_counters`)
-  and the clip, cadence and overflow interrupt sources (`top_irq_overflow`).
-  No top-level test of the THP build applies a frequency offset or a phase
-  step while converged. `top_counters` and `top_clip_adapt` do not carry
-  over as they stand, because their expected MSE and write answers assume
-  the DFE build's frozen sets.
-- `top_startup_mid_400` prints its TRACK symbol errors, MSE and SNR
-  without a bound. It shows the RTL equal to the model through the whole
-  start-up and every phase at its length, but not that the slave decides
-  well in TRACK.
-- The trace check compares the `irq` pin only in a run where it changes at
-  least once. A run in which `irq` stays low writes no `irq` record, and the
-  checker then skips the comparison, so an interrupt that the model expects
-  and the RTL never raises is caught there only by the testbench's own
-  `irq` checks.
+  NEXT taps). A phase step right after echo convergence
+  (`top_track_step_after_cancel`), the reflection snapshot
+  (`top_diag_reflections_full`), fresh acquisition and tracking at 200 MBd
+  (`top_track_ppm_lock`, `top_track_ppm_200`), far ends the loop cannot
+  follow (`top_track_fast_*`) and the long noisy drift run
+  (`top_track_drift_long`) are exercised at the top level in the DFE build
+  alone.
+- In the THP build a slave tracking the mid-cable set does not come back
+  from a phase step of +20 codes (`top_thp_track_phase_step`). Steps of +8
+  and -8 codes return to the old position with no symbol errors, but after
+  the +20 step the loop walks on to 35 to 50 codes while `STATUS.LOCK` stays
+  set, and 6,690 of 8,192 decisions are wrong. The -20 step that follows
+  brings it back. The trace matches the model, and the DFE build passes the
+  same steps (`top_track_phase_step`).
+- At its reset value of 1 level squared, `MSE_DIV_THRESH` cannot end TRACK
+  in the THP build on a wrong set. The folded error stays within one level
+  while |z| is below 80, so a wrong set averages about 1/3 level squared
+  (0.33 to 0.34 measured after 420,000 beats of the bad set of
+  `top_thp_bad_set_retrain` in TRACK at the reset threshold, which never
+  ended TRACK). Software must lower the threshold, as that test now does
+  (0.125).
+- `top_startup_mid_400` checks no bound on its TRACK decisions. Its slave
+  reaches TRACK with every phase at its length and the trace equal to the
+  model, but 5,638 of the last 8,000 decisions are wrong (MSE 0.63 to 0.73
+  level squared, SNR 20.7 to 21.3 dB), so the 1 % bound of the linked tests
+  is not met and is not applied.
 - The THP build's whole-block synthesis was killed when the machine ran out
   of memory, so its row predates this release's changes, and the gate-level
   runs cover the DFE build only.
