@@ -37,6 +37,9 @@ PNR_MODULE_sec_txhist_thp := sec_txhist
 # is placed at a lower core utilization than the config's 50 %.
 PNR_UTIL_sec_slicer_lane := 35
 
+# sec_adapt's 4,565 pins need a 438 um perimeter, which 50 % does not give
+PNR_UTIL_sec_adapt := 35
+
 PNR_SET_sec_diag         := ECHO_TAPS=16
 PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
 PNR_SET_sec_thp          := TAPS=4
