@@ -524,9 +524,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   model, but 5,638 of the last 8,000 decisions are wrong (MSE 0.63 to 0.73
   level squared, SNR 20.7 to 21.3 dB), so the 1 % bound of the linked tests
   is not met and is not applied.
-- The THP build's whole-block synthesis was killed when the machine ran out
-  of memory, so its row predates this release's changes, and the gate-level
-  runs cover the DFE build only.
+- The THP build's whole-block synthesis has not finished. Two runs were
+  killed when the machine ran out of memory, and a third was stopped after
+  100 minutes, still in ABC, to free memory for the tests beside a layout.
+  Its row predates this release's changes, and the gate-level runs cover
+  the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
