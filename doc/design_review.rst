@@ -374,4 +374,4 @@ yet, and the row stays open until that test passes.
        ``timing_settle_400``, ``timing_settle_200``; at the top
        ``top_link_early``, ``top_link_thp_early``,
        ``top_link_thp_late_arm``, ``top_link_thp_retrain_armed`` and
-       ``top_link_mid_400_full``, not yet run with the fix (known issue)
+       ``top_link_mid_400_full``

@@ -379,7 +379,7 @@ Top-level tests
        ``make test``. The front end of the two-port testbench has the round
        trip of ``SEC_ALIGN_OFFSET`` symbols that ``DELAY_p.ALIGN`` fits at
        its reset value, at both rates
-     - in place; the long cable cases failing (known issue)
+     - in place; the long cable at 400 MBd failing (known issue)
    * - top_link_thp (mid cable, 400 MBd), top_link_thp_mid_200,
        top_link_thp_{short,long}_{400,200}
      - THP build, two ports from reset values with only role and rate
@@ -392,28 +392,26 @@ Top-level tests
        partner's set in the live precoder with ``SWAP_DONE`` set, and make
        at most 1 % symbol errors on each pair in TRACK, as in ``top_link``.
        Both ports' traces are replayed through the model
-     - in place; the long cable cases failing (known issue)
+     - in place; the long cable at 400 MBd failing (known issue)
    * - top_link_thp_late_arm
      - THP build, the slave's swap armed only after EXCHANGE: ``ARM``
        answered SLAVEERROR, both ports restart at the same symbol with
        ``retrain_req`` and ``TRAIN_FAIL``, nothing stays armed, the live
        precoder is cleared, and the second start-up reaches TRACK clean.
        Both ports' traces are replayed through the model
-     - failing: the second start-up begins at the phase of
-       ``top_link_thp_early`` (known issue)
+     - in place
    * - top_link_thp_early, top_link_early
      - as ``top_link_thp`` and ``top_link``, but the slave starts sampling 33
        codes earlier, where the restart tests' second start-up begins. Both
        ports must reach TRACK clean
-     - failing: the slave's FFE slides with its loop and it never locks
-       (known issue)
+     - in place
    * - top_link_late, top_link_early_200
      - ``top_link`` with the slave starting half a symbol late
        (``+slave_offset=64``), and ``top_link_mid_200`` with it starting 33
        codes earlier than usual (``+slave_offset=-23``). Both ports must
        reach TRACK clean, as in ``top_link``
-     - top_link_early_200 in place; top_link_late failing: the slave loses
-       lock in TRACK and the decisions of both ports are wrong (known issue)
+     - top_link_early_200 in place; top_link_late failing: the slave fails
+       its start-up checks and restarts (known issue)
    * - top_link_ppm
      - ``top_link`` with the two ports' clocks 100 ppm apart from reset
        (``+ppm=100``). The slave must lock in TRACK and hold lock, and both
@@ -427,8 +425,9 @@ Top-level tests
        line per case gives the beat each port reached TRACK, the slave's
        lock beat, the symbol errors, the movement of ``phase_code`` and the
        model's verdict on both traces, and any failing case fails the target
-     - in place; failing on the early starts and on the DFE build's start
-       half a symbol late (known issue)
+     - in place; before the settling rule failing on the early starts and on
+       the DFE build's start half a symbol late, and not rerun in full with
+       the rule (known issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change
@@ -437,9 +436,7 @@ Top-level tests
        only), the armed swaps are cancelled with no ``SWAP_DONE``, and the
        second start-up reaches TRACK clean. Both ports' traces are
        replayed through the model
-     - the rate change in place; the retrain after a START failing, because
-       the second start-up begins at the phase of ``top_link_thp_early``
-       (known issue)
+     - in place
    * - top_track_step_unaided
      - ``FFE_HOLD`` at its reset value, a phase step at the start of
        EQUALIZE, lock and clean decisions in TRACK

@@ -240,6 +240,7 @@ specification.
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (22 of 8,192 decisions seen at the master on the mid cable at 400 MBd, none in the other cases), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`) |
+| Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 180,745, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 8 of 8,192 master and 15 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model, 25 minutes with the build | `make test-top_link_mid_400_full` |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
 | The same with the live first-precursor hold, which keeps the phase in EQUALIZE until the eye has been open for 4,096 decisions in a row | lock after 12,459 symbols at 400 MBd, 11,311 at 200 MBd (bound 16,096) | `make test` (`timing_settle_400`, `timing_settle_200`) |
@@ -396,45 +397,32 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
   (`model_mmse`). The other five cases agree with their predictions.
 - Two linked ports from reset values with only role and rate written reach
-  TRACK and match the model on the short and mid cables at both rates
-  (`top_link`, `top_link_mid_200`, `top_link_short_400`,
-  `top_link_short_200`), through a front end whose round trip is 8 symbols.
-  On the long cable the master's start-up fails its checks and restarts, so
-  it is not in TRACK within the start-up bound (`top_link_long_400`,
-  `top_link_long_200`), and at 200 MBd the slave also loses lock 4,283 beats
-  into TRACK. The THP build's linked ports fail the same way on the long
-  cable (`top_link_thp_long_400`, `top_link_thp_long_200`). The full-size
-  `top_link_mid_400_full`, which runs outside `make test`, reaches TRACK on
-  both ports at beat 180,745 with both traces exact against the model, and
-  then the slave's `phase_code` runs away, as described below.
-- The slave's start-up with the settling rule has not yet been run at the
-  top level. With the reset `FFE_HOLD` a slave now keeps its phase still in
-  EQUALIZE until the eye has been open for 4,096 decisions in a row, and its
-  first precursor is held from the first decision the loop takes. Without
-  that rule, a slave on the mid cable at 400 MBd that started sampling 15
-  codes or more earlier than the linked tests' usual start slid its FFE main
-  tap into the precursor taps from the first open eye, with its loop
-  following, never claimed lock, and its `phase_code` ran away
-  (`top_link_thp_early`, `top_link_early`). A slave keeps its phase through
-  INIT, so the linked THP restarts after a late arm or a START while armed
-  began 33 codes earlier and failed the same way (`top_link_thp_late_arm`,
-  `top_link_thp_retrain_armed`). These four stay on the known-failure list
-  until they have run with the rule. The same holds for the linked and
-  unaided start-ups that passed before it (`top_link`, `top_link_mid_200`,
-  `top_link_short_400`, `top_link_short_200`, the THP `top_link_thp*` runs,
-  `top_startup_mid_400`, `top_thp_startup_mid_400`, `top_track_step_unaided`,
-  `top_bad_set_retrain`, `top_thp_fext_track`), whose figures in this README
-  were measured without it. The full-size `top_link_mid_400_full`, also
-  measured without it, walked -141 codes before its first lock, froze a
-  first precursor at 0.85 of the main tap and ran away in TRACK at about
-  0.35 codes per symbol, with both traces matching the model. In the
-  timing unit's closed loop with a 100 ppm offset from the start of
-  EQUALIZE, the wait lets the phase drift, and lock comes 12,459 symbols
-  after the loop starts at 400 MBd and 11,311 at 200 MBd, against 7,698 and
-  7,560 without it (`timing_settle_400`, `timing_settle_200`,
-  `timing_acquire_400`, `timing_acquire_200`). Tests that program
-  `FFE_HOLD.VALUE`, such as the loaded-set tracking tests, do not wait, so
-  their loop runs as it did without the rule.
+  TRACK and match the model on the short and mid cables at both rates and on
+  the long cable at 200 MBd, in both builds. On the long cable at 400 MBd
+  the master's start-up ends with its equalizers settled on wrong decisions,
+  as in the model's own start-up there, so most decisions are wrong in TRACK
+  (`top_link_long_400`, `top_link_thp_long_400`). The full-size
+  `top_link_mid_400_full` reaches TRACK on both ports at beat 180,745, the
+  slave locked 158 beats into TRACK with its phase 0 codes from its start,
+  and both traces exact against the model, but 8 of 8,192 master decisions
+  and 15 of 8,192 slave decisions in the last 2,048 beats are wrong, where
+  the link tests allow 1 % per pair and a clean TRACK would have none.
+- With the reset `FFE_HOLD` a slave keeps its phase still in EQUALIZE
+  until the eye has been open for 4,096 decisions in a row, and its first
+  precursor is held from the first decision the loop takes. Starts 33 codes
+  earlier than usual now train clean in both builds (`top_link_early`,
+  `top_link_thp_early`, `top_link_early_200`), and so do the linked THP
+  restarts after a late arm or a START while armed, which begin 33 codes
+  earlier than their first start-up (`top_link_thp_late_arm`,
+  `top_link_thp_retrain_armed`). A slave that starts half a symbol late
+  (`top_link_late`) fails its start-up checks and restarts, where before the
+  rule it reached TRACK and lost lock. The rule's cost shows with a
+  frequency offset: in the timing unit's closed loop at 100 ppm from the
+  start of EQUALIZE the phase drifts during the wait, and lock comes 12,459
+  symbols after the loop starts at 400 MBd and 11,311 at 200 MBd, against
+  7,698 and 7,560 without it (`timing_settle_400`, `timing_settle_200`).
+  Tests that program `FFE_HOLD.VALUE`, such as the loaded-set tracking
+  tests, do not wait.
 - Before the settling rule, the start-phase sweep (`make link-sweep`) on
   the mid cable at 400 MBd showed the DFE build's slave running away in EQUALIZE from every start 16
   to 48 codes early, and reaching TRACK and then running away from 64 codes
@@ -445,7 +433,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   (`top_link_early_200`), but from 64 codes early the slave reaches TRACK
   and never locks, with 107 wrong decisions on one pair. The THP build's slave runs away in EQUALIZE from
   32 codes early and trains clean from 64 codes early and from 32 and 64
-  codes late. Every trace of the sweep matches the model.
+  codes late. Every trace of the sweep matches the model. The sweep has not been rerun in full with the
+  rule.
 - Two linked ports whose clocks are 100 ppm apart from reset
   (`top_link_ppm`) cannot be run yet. The slave's loop only acquires in
   EQUALIZE, and by then the far end has drifted past the 4 symbols of
