@@ -238,8 +238,8 @@ specification.
 | Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
-| Two linked ports from reset values with only role and rate written, short and mid cables at both rates, 64 echo and 32 NEXT taps | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (22 of 8,192 decisions seen at the master on the mid cable at 400 MBd, none in the other cases), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`) |
-| Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`) |
+| Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`, `top_link_long_200`, `top_link_early`, `top_link_early_200`) |
+| Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`) |
 | Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 180,745, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 8 of 8,192 master and 15 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model, 25 minutes with the build | `make test-top_link_mid_400_full` |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
@@ -510,9 +510,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   (0.125).
 - `top_startup_mid_400` checks no bound on its TRACK decisions. Its slave
   reaches TRACK with every phase at its length and the trace equal to the
-  model, but 5,638 of the last 8,000 decisions are wrong (MSE 0.63 to 0.73
-  level squared, SNR 20.7 to 21.3 dB), so the 1 % bound of the linked tests
-  is not met and is not applied.
+  model, but 5,621 of the last 8,000 decisions are wrong (MSE 0.64 to 0.68
+  level squared, SNR 21.0 to 21.3 dB, 5,638 before the settling rule), so
+  the 1 % bound of the linked tests is not met and is not applied. The
+  cause has not been found, while the linked slave of `top_link` on the
+  same cable and rate makes no wrong decision.
 - The THP build's whole-block synthesis has not finished. Two runs were
   killed when the machine ran out of memory, and a third was stopped after
   100 minutes, still in ABC, to free memory for the tests beside a layout.
