@@ -144,14 +144,20 @@ make lint test elab
 This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
 SymbiYosys with Yices, Bitwuzla and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
-targets with coverage, the formal proofs and the mutants. The proofs run
-beside the tests, and the mutants after them, because a mutant's build and
-test must finish within its 600-second time-out. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
+targets with coverage, the formal proofs and the mutants. The tests run
+seven at a time with the proofs beside them on the eighth core, the slowest
+tests (`dv/slow_tests.txt`) first. The mutants run six at a time after
+them, because a mutant's build and test must finish within its 600-second
+time-out, with elaboration beside them. `make test` prints the wall-clock
+and CPU seconds of every test. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own. The last `.ci/run` of the landed tree took 82 minutes on the
-8-core machine, before this release added the FEXT track tests, the early
-linked start-ups and the mutant rows of the FEXT rebuild.
+of its own. The last `.ci/run` of a landed tree took 82 minutes on the 8-core
+machine, before this release added the FEXT track tests, the linked
+restarts and early starts, the THP build's tracking, clip and retrain
+tests and 18 mutant rows. The tests of this release took 16,700 CPU
+seconds for their slowest 107 on a loaded machine, and no full `.ci/run`
+of this tree has been timed.
 
 | Target | What it does |
 | --- | --- |
