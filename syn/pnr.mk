@@ -40,6 +40,9 @@ PNR_UTIL_sec_slicer_lane := 35
 # sec_adapt's 4,565 pins need a 438 um perimeter, which 50 % does not give
 PNR_UTIL_sec_adapt := 35
 
+# sec_slicer_modulo's 2,008 pins need a 193 um perimeter, and 50 % gives 191
+PNR_UTIL_sec_slicer_modulo := 45
+
 PNR_SET_sec_diag         := ECHO_TAPS=16
 PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
 PNR_SET_sec_thp          := TAPS=4
