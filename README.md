@@ -341,6 +341,7 @@ net routed and no router DRC violation.
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
 | sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`) | 30,081 | 3,208 | 49 % | +723.9 / +1,413.6 ps | +49.7 / +50.8 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`) | 30,635 | 3,726 | 51 % | +629.5 / +1,369.6 ps | +46.2 / +30.4 ps |
+| sec_train (`ECHO_TAPS=16 MONITORS=3`, three pair monitors) | 31,267 | 3,681 | 51 % | +102.8 / +855.4 ps | +47.8 / +31.8 ps |
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 33,409 | 4,173 | 51 % | +413.1 / +1,264.1 ps | +45.4 / +26.9 ps |
 
 The sec_slicer_modulo layout ran before this release's changes to that
@@ -482,16 +483,16 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
   assignments are seen only through the port toggle figure.
-- Layouts not run to the end: sec_train (31,397 cells with three pair
-  monitors), sec_adapt (35,414 with two victim pairs) and the rerun of
-  sec_slicer_modulo. The first sec_adapt run stopped in pin placement,
-  because its 4,565 pins need a die perimeter of 438 um, which a core
-  utilization of 50 % does not give. `syn/pnr.mk` now places it at 35 %,
-  and that run has not been made. sec_ffe_pair is laid out at 10 taps,
-  because 12 taps synthesize to 41,295 cells. The first sec_csr run and the
-  earlier DFE sec_txhist run at 39,925 cells were killed in detailed routing
-  when the machine ran out of memory with other jobs beside it (11 GB peak
-  for the sec_txhist router).
+- Layouts not run to the end: sec_adapt (35,414 cells with two victim
+  pairs) and the rerun of sec_slicer_modulo. The first run of each stopped
+  in pin placement, because sec_adapt's 4,565 pins need a die perimeter of
+  438 um and sec_slicer_modulo's 2,008 pins one of 193 um, which a core
+  utilization of 50 % does not give. `syn/pnr.mk` now places them at 35 %
+  and 45 %, and those runs have not finished. sec_ffe_pair is laid out at
+  10 taps, because 12 taps synthesize to 41,295 cells. The first sec_csr run
+  and the earlier DFE sec_txhist run at 39,925 cells were killed in detailed
+  routing when the machine ran out of memory with other jobs beside it
+  (11 GB peak for the sec_txhist router).
 - The THP build runs at the top level at reduced size only (64 echo and 32
   NEXT taps). A phase step right after echo convergence
   (`top_track_step_after_cancel`), the reflection snapshot
