@@ -284,10 +284,10 @@ specification.
 | Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` in each of eight 8,192-beat intervals, the sampling position inside a 16-code range; 15 to 21 symbol errors per 32,768 decisions from the noise, printed with no bound | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,167 of 1,167 lines, 644 of 646 branches | `make COVERAGE=1 test`, `make coverage` |
-| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,252 of 1,252 lines, 690 of 692 branches | `make COVERAGE=1 test`, `make coverage` |
-| Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 29 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
-| Module ports toggled on every bit both ways | DFE 924 of 937, THP 946 of 965; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,165 of 1,165 lines, 646 of 648 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,250 of 1,250 lines, 692 of 694 branches | `make COVERAGE=1 test`, `make coverage` |
+| Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
+| Module ports toggled on every bit both ways | DFE 903 of 916, THP 928 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after +20 the loop settles 43.8 codes away with 6,690 of 8,192 decisions wrong (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
