@@ -155,9 +155,9 @@ group of tests runs in a process of its own and so compiles as a function
 of its own. The last `.ci/run` of a landed tree took 82 minutes on the 8-core
 machine, before this release added the FEXT track tests, the linked
 restarts and early starts, the THP build's tracking, clip and retrain
-tests and 18 mutant rows. The tests of this release took 16,700 CPU
-seconds for their slowest 107 on a loaded machine, and no full `.ci/run`
-of this tree has been timed.
+tests and 18 mutant rows. `make COVERAGE=1 test` of this tree took
+64 minutes at six jobs on a loaded machine, 20,356 CPU seconds in all, and
+no full `.ci/run` of it has been timed.
 
 | Target | What it does |
 | --- | --- |
@@ -294,7 +294,7 @@ specification.
 | THP build, a bad set swapped in while tracking with `MSE_DIV_THRESH` at 0.125 level squared, then the retrain at reset values through EXCHANGE | `irq` with `DIVERGE` 4,541 beats after the swap (bound 20,000), TRACK again 193,219 beats after it (bound 400,000); MSE 0.045 to 0.053 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
-| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 32.6 to 33.5 dB, printed | `make test` (`top_track_step_unaided`) |
+| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
 | sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
