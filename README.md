@@ -263,7 +263,7 @@ specification.
 | Swap in an 8-tap canceller chain, with and without the product register: during a wavefront the live bank changes only by each tap's own exchange, one exchange per tap, every output from one set | proved, unbounded | `make formal` (`sec_cancel_swap`) |
 | Pair monitors (raw power, residual power, MSE) at every `MSE_CFG.LEAK`: each step lands A + ((x * 2^8 - A) >>> LEAK) exactly for any 39-bit average and 31-bit square, so no average wraps; MSE reads min(M >>> 8, 2^24 - 1); all are 0 after a clear | proved, unbounded | `make formal` (`sec_train_monitor`, one task per leak value) |
 | Timing lock average: S + z - (S >>> 10) lands exactly | proved, unbounded | `make formal` (`sec_saturation` `timing`) |
-| Every formal task on one core | 1,062 s on a shared machine, measured before the management transport's prove tasks replaced its invariant checks to depth 7 | `make formal` |
+| Every formal task on one core | 850 s beside the tests on a loaded machine | `make formal` |
 | Mutant m073 (the rebuild's 200 MBd tail read from `history_next`) against the unchanged unit, two taps, one rate, no decision in the cycle after a 200 MBd decision | proved equivalent, unbounded (k-induction, depth 3) | `make mutants`, 152 s with the tree copy on a loaded machine |
 | Mutant m071 (no claim of the cycle after a CAPTURE pulse) against the unchanged unit, DFE and THP builds, 16 echo taps | proved equivalent, unbounded (PDR, four tasks) | `make mutants`, 97 s with the tree copy |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model (the check allows one tap) | `make test` (`top_diag_reflections_full`) |
