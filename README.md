@@ -332,7 +332,7 @@ net routed and no router DRC violation.
 | --- | --- | --- | --- | --- | --- |
 | sec_diag (`ECHO_TAPS=16`) | 5,804 | 858 | 52 % | +1,289.9 / +1,690.8 ps | +14.0 / +35.4 ps |
 | sec_timing | 8,825 | 1,080 | 51 % | +791.7 / +1,474.9 ps | +22.4 / +32.9 ps |
-| sec_slicer_modulo | 11,141 | 1,256 | 55 % | +277.3 / +1,188.7 ps | +61.6 / +35.9 ps |
+| sec_slicer_modulo (placed at 45 % for its 2,008 pins) | 9,644 | 1,143 | 49 % | +84.4 / +1,114.1 ps | +35.5 / +34.6 ps |
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
 | sec_csr | 16,022 | 2,330 | 54 % | +745.5 / +1,432.5 ps | +33.1 / +26.4 ps |
@@ -344,11 +344,8 @@ net routed and no router DRC violation.
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, three pair monitors) | 31,267 | 3,681 | 51 % | +102.8 / +855.4 ps | +47.8 / +31.8 ps |
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 33,409 | 4,173 | 51 % | +413.1 / +1,264.1 ps | +45.4 / +26.9 ps |
 
-The sec_slicer_modulo layout ran before this release's changes to that
-module (PAM2 decisions without a fold beside the training feedback filter,
-and the FEXT terms of the rebuilt partner sequence) and has not been rerun. sec_diag,
-sec_ingress, sec_slicer_lane and sec_cancel_chain have not changed since their
-layouts.
+sec_diag, sec_ingress, sec_slicer_lane and sec_cancel_chain have not changed
+since their layouts.
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
@@ -483,16 +480,15 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
   assignments are seen only through the port toggle figure.
-- Layouts not run to the end: sec_adapt (35,414 cells with two victim
-  pairs) and the rerun of sec_slicer_modulo. The first run of each stopped
-  in pin placement, because sec_adapt's 4,565 pins need a die perimeter of
-  438 um and sec_slicer_modulo's 2,008 pins one of 193 um, which a core
-  utilization of 50 % does not give. `syn/pnr.mk` now places them at 35 %
-  and 45 %, and those runs have not finished. sec_ffe_pair is laid out at
-  10 taps, because 12 taps synthesize to 41,295 cells. The first sec_csr run
-  and the earlier DFE sec_txhist run at 39,925 cells were killed in detailed
-  routing when the machine ran out of memory with other jobs beside it
-  (11 GB peak for the sec_txhist router).
+- The sec_adapt layout has not been run to the end. Its first run stopped
+  in pin placement, because its 4,565 pins need a die perimeter of 438 um,
+  which a core utilization of 50 % does not give. `syn/pnr.mk` now places
+  it at 35 %, and that run had not finished. sec_slicer_modulo, whose 2,008
+  pins stopped its first rerun the same way, is placed at 45 %.
+  sec_ffe_pair is laid out at 10 taps, because 12 taps synthesize to 41,295
+  cells. The first sec_csr run and the earlier DFE sec_txhist run at 39,925
+  cells were killed in detailed routing when the machine ran out of memory
+  with other jobs beside it (11 GB peak for the sec_txhist router).
 - The THP build runs at the top level at reduced size only (64 echo and 32
   NEXT taps). A phase step right after echo convergence
   (`top_track_step_after_cancel`), the reflection snapshot
