@@ -5,9 +5,11 @@ import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
 
+from .float_model import StepRule
 from .params import PAIRS, Build
 from .selftest_startup import CABLES, CANCEL_TARGET_DB, RATES, SYMBOLS, TWIN_SNR_SPAN_DB, model_startup, \
-    same_schedule, twin_startup
+    reset_settings, same_schedule, twin_startup
+from .steprule import RULE_GAIN_GEARS, RULE_OFFSET, RULE_REGISTERS, RULE_W_CAP
 
 FULL = Build()
 
@@ -22,13 +24,26 @@ def least_squares_bound(cable, rate, symbols):
     return cancellation_bound_db(model, symbols, FULL.echo_taps, FULL.next_taps), echo_to_noise_db(model)
 
 
+# The canceller step rule the twins run, and the start-up registers beside it
+EXACT_RULE = StepRule()
+GEARED_RULE = StepRule(geared=True, offset=RULE_OFFSET, w_cap=RULE_W_CAP)
+
+
+def rule_settings():
+    return reset_settings().with_values(**RULE_REGISTERS)
+
+
 def job(kind, cable, rate, symbols):
     started = time.monotonic()
     if kind == "model":
         result = model_startup(cable, rate, build=FULL, symbols=symbols, master=True, open_checks=False)
-    else:
+    elif kind == "twin":
         result = twin_startup(cable, rate, build=FULL, symbols=symbols, master=True)
         result["least_squares"], result["echo_to_noise"] = least_squares_bound(cable, rate, result["cancel_symbols"])
+    else:
+        rule = EXACT_RULE if kind == "exact" else GEARED_RULE
+        result = twin_startup(cable, rate, build=FULL, symbols=symbols, master=True, settings=rule_settings(),
+                              rule=rule, gain_gears=RULE_GAIN_GEARS, bound=False)
     result["seconds"] = time.monotonic() - started
     return result
 
@@ -57,9 +72,10 @@ def judge(cable, rate, model, twin, symbols):
     return misses
 
 
-def main(argv=None):
+def main(argv=None, computed=None):
+    """computed may hold results of earlier jobs by (kind, cable, rate), which are not run again."""
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=6)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
     parser.add_argument("--cables", nargs="+", default=list(CABLES))
     parser.add_argument("--rates", nargs="+", type=int, default=list(RATES))
@@ -67,32 +83,56 @@ def main(argv=None):
     out = sys.stdout
 
     cases = [(cable, rate) for cable in args.cables for rate in args.rates]
-    results = {}
+    kinds = ("model", "twin", "exact", "geared")
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(computed or {})
         futures = {(kind, cable, rate): pool.submit(job, kind, cable, rate, args.symbols)
-                   for kind in ("model", "twin") for cable, rate in cases}
+                   for kind in kinds for cable, rate in cases if (kind, cable, rate) not in results}
         for key, future in futures.items():
             results[key] = future.result()
 
+    rule = rule_settings()
     print(f"start-up from reset at full size ({FULL.echo_taps} echo and {FULL.next_taps} NEXT taps), master, "
           f"{args.symbols} symbols, nothing written but CTRL.MASTER and CTRL.RATE", file=out)
     print("cancellation: echo plus NEXT left by the live coefficients against raw echo power, both from the true "
-          "responses; bound: least squares for the structure", file=out)
+          "responses; model and twin run the step table", file=out)
+    print(f"exact: the twin with the exact step rule; geared: the twin with the quarter-bit rule, offsets "
+          f"{RULE_OFFSET[0]} and {RULE_OFFSET[1]}, W cap {RULE_W_CAP:g}; both with {RULE_GAIN_GEARS} gain gears, "
+          f"CANCEL_LEN {rule.cancel_len}, EQUALIZE_LEN {rule.equalize_len}, GEAR_LEN {rule.gear_len}", file=out)
+    print("bound: weighted least squares for the structure over the symbols adapted so far, with the ADC noise in "
+          "CANCEL and the exact twin's filtered slicer error referred to the canceller input afterwards", file=out)
     print("SNR over the last 4,000 decisions; errors: decisions from TRACK entry on that miss the far end", file=out)
-    print(f"{'cable':6s} {'rate':>4s} {'pair':>4s} | {'cancel':>6s} {'twin':>6s} {'bound':>6s} | "
-          f"{'SNR':>6s} {'twin':>6s} {'MMSE':>6s} | {'errors':>6s} {'twin':>6s} | {'TRACK':>7s}", file=out)
+    phases = ("end of CANCEL", "end of EQUALIZE", f"{args.symbols} symbols")
     misses = []
     for cable, rate in cases:
         model, twin = results[("model", cable, rate)], results[("twin", cable, rate)]
-        bound = twin["least_squares"]
-        print(f"{cable} {rate} MBd: raw echo {twin['echo_to_noise']:.1f} dB above the ADC noise, cancellers adapt "
-              f"in {twin['cancel_symbols']} symbols", file=out)
+        exact, geared = results[("exact", cable, rate)], results[("geared", cable, rate)]
+        print(f"{cable} {rate} MBd: raw echo {twin['echo_to_noise']:.1f} dB above the ADC noise, table cancellers "
+              f"adapt in {twin['cancel_symbols']} symbols, bound over them at the ADC noise "
+              + " ".join(figure(b, 5) for b in twin["least_squares"]) + " dB", file=out)
+        print(f"{'':16s}" + "".join(f"| {name:^27s} " for name in phases) + "|", file=out)
+        print(f"{'cable':6s} {'rate':>4s} {'pair':>4s} "
+              + "".join(f"| {'twin':>6s} {'exact':>6s} {'geared':>6s} {'bound':>6s} " for _ in phases[:2])
+              + f"| {'model':>6s} {'twin':>6s} {'exact':>6s} {'geared':>6s} {'bound':>6s} "
+              f"| {'SNR':>6s} {'twin':>6s} {'exact':>6s} {'geared':>6s} {'MMSE':>6s} "
+              f"| {'errors':>6s} {'twin':>6s} {'exact':>6s} | {'TRACK':>7s}", file=out)
         for p in range(PAIRS):
-            print(f"{cable:6s} {rate:4d} {p:4d} | {figure(model['cancel'][p])} {figure(twin['cancel'][p])} "
-                  f"{figure(bound[p])} | {figure(model['snr'][p])} "
-                  f"{figure(twin['snr'][p])} {figure(twin['bound'][p])} | {str(model['track_errors'][p]):>6s} "
-                  f"{str(twin['track_errors'][p]):>6s} | {str(model['track']):>7s}", file=out)
+            row = f"{cable:6s} {rate:4d} {p:4d} "
+            for phase in range(2):
+                row += (f"| {figure(twin['phase_cancel'][phase][p])} {figure(exact['phase_cancel'][phase][p])} "
+                        f"{figure(geared['phase_cancel'][phase][p])} {figure(exact['phase_bound'][phase][p])} ")
+            row += (f"| {figure(model['cancel'][p])} {figure(twin['cancel'][p])} {figure(exact['cancel'][p])} "
+                    f"{figure(geared['cancel'][p])} {figure(exact['phase_bound'][2][p])} "
+                    f"| {figure(model['snr'][p])} {figure(twin['snr'][p])} {figure(exact['snr'][p])} "
+                    f"{figure(geared['snr'][p])} {figure(twin['bound'][p])} "
+                    f"| {str(model['track_errors'][p]):>6s} {str(twin['track_errors'][p]):>6s} "
+                    f"{str(exact['track_errors'][p]):>6s} | {str(model['track']):>7s}")
+            print(row, file=out)
         misses += judge(cable, rate, model, twin, args.symbols)
+        for p in range(PAIRS):
+            if exact["cancel"][p] < CANCEL_TARGET_DB:
+                print(f"{cable} {rate} MBd pair {p}: the exact-rule twin reaches {exact['cancel'][p]:.2f} dB, "
+                      f"bound {exact['phase_bound'][2][p]:.2f} dB, the structure's limit for this case", file=out)
     for (kind, cable, rate), result in results.items():
         print(f"{kind} {cable} {rate} MBd: {result['seconds']:.0f} s, "
               f"{args.symbols / result['seconds']:.0f} symbols per second", file=out)

@@ -43,6 +43,29 @@ def cancellation_bound_db(model, cancel_symbols, echo_taps, next_taps):
     return result
 
 
+def weighted_bound_db(model, weight, echo_taps, next_taps):
+    """Cancellation bound per pair after updates whose error powers sum to weight.
+
+    weight holds, per pair, the sum of 1 / sigma^2 over the updates of one tap,
+    sigma^2 the power of the error the cancellers saw in that update, referred
+    to the canceller input. Weighted least squares then leaves N / weight of
+    tap error power, and the rounding and the energy past the spans are as in
+    cancellation_bound_db."""
+    taps = echo_taps + 3 * next_taps
+    true_echo = quantized(model.echo) / 2.0 ** RESPONSE_SHIFT
+    true_next = quantized(model.next) / 2.0 ** RESPONSE_SHIFT
+    result = []
+    for p in range(PAIRS):
+        raw = SYMBOL_VARIANCE * np.sum(true_echo[p] ** 2)
+        tail = np.sum(true_echo[p, echo_taps:] ** 2)
+        tail += sum(np.sum(true_next[3 * p + s, next_taps:] ** 2) for s in range(3))
+        floor = (taps / max(weight[p], 1e-30)
+                 + taps * SYMBOL_VARIANCE * COEF_LSB ** 2 / 12.0
+                 + SYMBOL_VARIANCE * tail)
+        result.append(10 * np.log10(raw / floor))
+    return result
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Print the least-squares cancellation bound.")
     parser.add_argument("--cancel-symbols", type=int, default=None,

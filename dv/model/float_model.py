@@ -1,5 +1,6 @@
 """Floating-point twin of the datapath: same filters and delays, no quantization."""
 
+import math
 from dataclasses import dataclass
 
 import numpy as np
@@ -7,7 +8,7 @@ import numpy as np
 from .params import AGGRESSORS, PAIRS, PATHS, Build, sec
 from .regs import FFE_INIT_RESET
 from .sec_model import ALIGN_OFFSET, FEXT_FIRST_LAG, LEVELS, level
-from .sequencer import CANCEL, EQUALIZE, QUIET, STEP_ROW, STEP_STOP, TRACK
+from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, QUIET, STEP_ROW, STEP_STOP, TRACK
 
 GAIN_UNITY = 1 << sec("GAIN_FRAC")
 AGGRESSOR_INDEX = np.array(AGGRESSORS)
@@ -122,6 +123,53 @@ def snr_db(error):
     return 10 * np.log10(signal / np.mean(np.asarray(error) ** 2))
 
 
+@dataclass(frozen=True)
+class StepRule:
+    """Canceller step at the weighted least-squares rate, per victim pair.
+
+    The exact rule steps a tap after its n-th update by
+    sqrt(pi/2) / (sigma(n) * sigma_x^2 * W(n)), with W(n) the sum of
+    1 / sigma(k)^2 over that tap's updates. The geared rule keeps sigma^2 and W
+    as quarter-bit logarithms, with sigma^2 taken from the residual monitor in
+    CANCEL and from the MSE monitor less twice the FFE main tap afterwards,
+    and W summed over every update decision of the pair. Either is capped by
+    the step table, and a table shift of 31 still stops the class.
+    """
+
+    geared: bool = False
+    # rule shift offsets of echo and NEXT in quarter bits, geared rule only
+    offset: tuple = (12, 12)
+    # saturation value of the geared W, in 1 / LSB^2
+    w_cap: float = math.inf
+    # leak of the error power averages, 2^-leak per beat
+    leak: int = 10
+
+
+# sqrt(pi/2) of sign-error on a Gaussian error, and the PAM16 symbol power
+SIGN_LOSS = math.sqrt(math.pi / 2.0)
+SYMBOL_POWER = (LEVELS ** 2 - 1) / 3.0
+# quarter-bit mantissas 8, 7, 6 and 5 eighths
+RULE_MANTISSA = (1.0, 0.875, 0.75, 0.625)
+# increments of the geared W span 2^-20 to 2^8, from an error power of 2^-8 to 2^20
+RULE_INCREMENT_LIMIT = 8
+RULE_POWER_RANGE = (-32, 80)
+# 2^(-f/4) with eight fraction bits
+RULE_INCREMENT = (1.0, 215 / 256, 181 / 256, 152 / 256)
+
+
+def quarter_log(value):
+    """Leading-one position times four plus the two bits below it, of a positive real."""
+    value = max(float(value), 2.0 ** -40)
+    whole = math.floor(math.log2(value))
+    fraction = int((value / 2.0 ** whole - 1.0) * 4.0)
+    return 4 * whole + min(fraction, 3)
+
+
+def quarter_step(shift):
+    """Step size of a quarter-bit shift."""
+    return 2.0 ** -(shift >> 2) * RULE_MANTISSA[shift & 3]
+
+
 class FloatAdapt:
     """Floating-point twin of the adapting datapath.
 
@@ -132,14 +180,24 @@ class FloatAdapt:
     own decision cycle.
     """
 
-    def __init__(self, build, steps, schedule, filtered=True, master=True, hold=None, ffe_init=None):
+    def __init__(self, build, steps, schedule, filtered=True, master=True, hold=None, ffe_init=None, rule=None,
+                 gain_gears=0, noise_variance=None):
         self.build = build
+        self.rule = rule
+        self.gain_gears = gain_gears
+        self.noise_variance = noise_variance
+        # called before every beat with the beat, FFE, DFE and MSE average, for tracing
+        self.watch = None
         self.ffe_init = FFE_INIT_RESET / (1 << sec("FFE_COEF_FRAC")) if ffe_init is None else ffe_init
         self.steps = steps
         self.schedule = schedule
         self.filtered = filtered
         self.master = master
         self.hold = hold
+
+    def gain_gear(self, cycle):
+        state, gear = self.schedule(cycle)
+        return state == EQUALIZE and gear < self.gain_gears
 
     def shift(self, name, cycle):
         state, gear = self.schedule(cycle)
@@ -180,11 +238,28 @@ class FloatAdapt:
         tx_levels = level(txsym)
         ing_lat, dec_lat = sec("ING_LAT"), sec("DEC_LAT")
         fb_decide, cancel_decide = sec("FB_DECIDE"), sec("CANCEL_DECIDE")
+        rule = self.rule
+        leak = 2.0 ** -(rule.leak if rule else 10)
+        residual_power = np.zeros(PAIRS)
+        filtered_power = np.zeros(PAIRS)
+        slicer_power = np.zeros(PAIRS)
+        # beats each average has taken since INIT
+        residual_age = slicer_age = 0
+        full = 1 << (rule.leak if rule else 10)
+        weight = np.zeros((PAIRS, groups))
+        geared_weight = np.zeros(PAIRS)
+        bound_weight = np.zeros(PAIRS)
         self.snapshots = {}
+        self.bound_weight = {}
+        self.rule_weight = {}
         wanted = set(snapshots)
         for b in range(count):
             if b in wanted:
                 self.snapshots[b] = (echo.copy(), nxt.copy())
+                self.bound_weight[b] = bound_weight.copy()
+                self.rule_weight[b] = geared_weight.copy() if rule and rule.geared else weight.sum(axis=1)
+            if self.watch is not None:
+                self.watch(b, ffe, dfe, slicer_power)
             cycle = int(beats[b])
             while write_at and cycle > write_at[0]:
                 write_at.pop(0)
@@ -194,7 +269,14 @@ class FloatAdapt:
                 dfe[...] = 0
                 ffe[...] = 0
                 ffe[:, pre] = self.ffe_init
+                residual_power[...] = 0
+                filtered_power[...] = 0
+                slicer_power[...] = 0
+                residual_age = slicer_age = 0
+                weight[...] = 0
+                geared_weight[...] = 0
             state, _ = self.schedule(cycle)
+            monitoring = state in (EQUALIZE, TRACK)
             if self.hold is not None and not self.master and state in (EQUALIZE, TRACK):
                 ffe[:, pre - 1] = self.hold
             row = pad + b
@@ -207,6 +289,9 @@ class FloatAdapt:
             paths = np.einsum("sk,ks->s", nxt, path_levels[depth - next_taps + 1:depth + 1][::-1])
             replica += paths.reshape(PAIRS, 3).sum(axis=1)
             residual[row] = x[b] - replica
+            if state == CANCEL:
+                residual_power += (residual[row] ** 2 - residual_power) * leak
+                residual_age += 1
             shift = self.shift("ffe", cycle + ing_lat + 1)
             ffe_step[row] = 0 if shift == STEP_STOP else residual[row] * 2.0 ** -shift
 
@@ -224,17 +309,23 @@ class FloatAdapt:
                 hat[at] = level(slice_index(z, pam2))
                 path_hat[at] = hat[at][PATH_AGGRESSOR]
                 error[at] = z - hat[at]
+                if monitoring:
+                    slicer_power += (error[at] ** 2 - slicer_power) * leak
+                    slicer_age += 1
                 decide = cycle + fb_decide
                 if self.schedule(decide)[0] in (CANCEL, EQUALIZE, TRACK):
                     sign = np.where(error[at] >= 0, 1.0, -1.0)
+                    gain_only = self.gain_gear(decide)
                     shift = self.shift("ffe", decide)
-                    if shift != STEP_STOP:
+                    if shift != STEP_STOP and gain_only:
+                        ffe[:, pre] -= sign * ffe_step[at + pre - ffe_taps + 1:at + pre + 1][::-1][pre]
+                    elif shift != STEP_STOP:
                         ffe -= sign[:, None] * ffe_step[at + pre - ffe_taps + 1:at + pre + 1][::-1].T
                     shift = self.shift("dfe", decide)
-                    if shift != STEP_STOP:
+                    if shift != STEP_STOP and not gain_only:
                         dfe += sign[:, None] * own.T * 2.0 ** -shift
                     shift = self.shift("fext", decide)
-                    if shift != STEP_STOP:
+                    if shift != STEP_STOP and not gain_only:
                         group = n % groups
                         fext[:, group::groups] += sign[PATH_VICTIM][:, None] * lagged[group::groups].T \
                             * 2.0 ** -shift
@@ -243,25 +334,61 @@ class FloatAdapt:
             j = b - lead
             decide = cycle + cancel_decide
             state, _ = self.schedule(decide)
-            if j >= 0 and state in (CANCEL, EQUALIZE, TRACK):
+            if j >= 0:
                 at = pad + j
+                filtered_error = np.einsum("pk,kp->p", ffe, error[at - pre:at - pre + ffe_taps])
+                if monitoring:
+                    filtered_power += (filtered_error ** 2 - filtered_power) * leak
+                # filtered error power referred to the canceller input
+                gain = np.sum(ffe ** 2, axis=1)
+                referred_power = filtered_power / np.maximum(gain, 1e-30) ** 2
+            if j >= 0 and state in (CANCEL, EQUALIZE, TRACK):
                 if state == CANCEL:
                     cancel_error = residual[at]
                 elif self.filtered:
-                    cancel_error = np.einsum("pk,kp->p", ffe, error[at - pre:at - pre + ffe_taps])
+                    cancel_error = filtered_error
                 else:
                     cancel_error = error[at]
                 sign = np.where(cancel_error >= 0, 1.0, -1.0)
                 depth = at - ALIGN_OFFSET
                 group = j % groups
-                shift = self.shift("echo", decide)
-                if shift != STEP_STOP:
+                echo_shift, next_shift = self.shift("echo", decide), self.shift("next", decide)
+                echo_step = np.full(PAIRS, 2.0 ** -echo_shift)
+                next_step = np.full(PAIRS, 2.0 ** -next_shift)
+                # the rule waits until its error average has filled
+                ready = (residual_age if state == CANCEL else slicer_age) >= full
+                if echo_shift != STEP_STOP:
+                    power = residual_power if state == CANCEL else referred_power
+                    if self.noise_variance is not None:
+                        bound_power = self.noise_variance if state == CANCEL else referred_power
+                        bound_weight += 1.0 / (groups * bound_power)
+                    if rule and not rule.geared and ready:
+                        increment = np.minimum(1.0 / np.maximum(power, 1e-30), 2.0 ** RULE_INCREMENT_LIMIT)
+                        weight[:, group] += increment
+                        step = SIGN_LOSS / (np.sqrt(np.maximum(power, 1e-30)) * SYMBOL_POWER * weight[:, group])
+                        echo_step = np.minimum(echo_step, step)
+                        next_step = np.minimum(next_step, step)
+                    elif rule and ready:
+                        for p in range(PAIRS):
+                            if state == CANCEL:
+                                log_power = quarter_log(residual_power[p])
+                            else:
+                                log_power = quarter_log(slicer_power[p]) - 2 * quarter_log(abs(ffe[p, pre]))
+                            log_power = min(max(log_power, RULE_POWER_RANGE[0]), RULE_POWER_RANGE[1])
+                            increment = 2.0 ** -(log_power >> 2) * RULE_INCREMENT[log_power & 3]
+                            geared_weight[p] = min(geared_weight[p] + increment, rule.w_cap)
+                            base = (log_power >> 1) + quarter_log(geared_weight[p])
+                            echo_step[p] = quarter_step(max(4 * echo_shift, base + rule.offset[0]))
+                            if next_shift != STEP_STOP:
+                                next_step[p] = quarter_step(max(4 * next_shift, base + rule.offset[1]))
                     window = levels[depth - echo_taps + 1:depth + 1][::-1]
-                    echo[:, group::groups] += sign[:, None] * window[group::groups].T * 2.0 ** -shift
-                shift = self.shift("next", decide)
-                if shift != STEP_STOP:
+                    echo[:, group::groups] += (sign * echo_step)[:, None] * window[group::groups].T
+                if next_shift != STEP_STOP:
                     window = path_levels[depth - next_taps + 1:depth + 1][::-1]
-                    nxt[:, group::groups] += sign[PATH_VICTIM][:, None] * window[group::groups].T * 2.0 ** -shift
+                    nxt[:, group::groups] += (sign * next_step)[PATH_VICTIM][:, None] * window[group::groups].T
+        self.bound_weight["end"] = bound_weight.copy()
+        self.rule_weight["end"] = geared_weight.copy() if rule and rule.geared else weight.sum(axis=1)
         self.coefficients = FloatSet(echo=echo, next=nxt, fext=fext, ffe=ffe, dfe=dfe)
         self.levels = hat[pad:pad + count - pre]
-        return error[pad:pad + count - pre], residual[pad:pad + count]
+        self.error = error[pad:pad + count - pre]
+        return self.error, residual[pad:pad + count]

@@ -174,7 +174,8 @@ def pair_snr(errors):
     return [snr_db(errors[:, p]) for p in range(PAIRS)]
 
 
-def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, master, snapshots=()):
+def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, master, snapshots=(), rule=None,
+             gain_gears=0):
     from .fixed import sign_extend
     from .float_model import FloatAdapt
 
@@ -187,9 +188,10 @@ def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, ma
         regs.reset()
         word = regs.words[sec("REG_FFE_HOLD")]
         hold = int(sign_extend(word & 0x3FFFF, sec("COEF_W"))) / (1 << sec("FFE_COEF_FRAC"))
-    twin = FloatAdapt(build, table, schedule, filtered=True, master=master, hold=hold)
+    twin = FloatAdapt(build, table, schedule, filtered=True, master=master, hold=hold, rule=rule,
+                      gain_gears=gain_gears, noise_variance=model.noise_variance)
     error, _ = twin.run(x, txsym, beats, init_entries, snapshots)
-    return twin.coefficients, error, twin.levels, twin.snapshots
+    return twin
 
 
 class MonitorLog:
@@ -318,9 +320,13 @@ def symbol_errors(levels, sent, build, symbols):
     return list(np.mean(levels[window] != sent[decisions - IL_PRECURSORS], axis=0))
 
 
-def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settings=None, seed=5, bound=True):
+def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settings=None, seed=5, bound=True,
+                 rule=None, gain_gears=0):
     """The same start-up through the floating-point twin, on the schedule the
-    sequencer follows when every check passes."""
+    sequencer follows when every check passes, with the step table or a step
+    rule for the cancellers. Cancellation and the least-squares bound are
+    also given at the ends of CANCEL and EQUALIZE."""
+    from .bound import weighted_bound_db
     from .mmse import solve
 
     settings = settings or reset_settings()
@@ -328,9 +334,11 @@ def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settin
     init_entries = [INIT_ENTRY] if rate == 400 else [INIT_ENTRY, RATE_RESTART]
     states, gears = schedule_from_lengths(build, settings, beats, master, INIT_ENTRY)
     phase_ends = [starts["cancel"] + settings.cancel_len, starts["track"]]
-    coefficients, error, levels, snapshots = run_twin(build, model, x, txsym, beats, schedule_function(states, gears),
-                                                      settings, init_entries, master, phase_ends)
+    twin = run_twin(build, model, x, txsym, beats, schedule_function(states, gears), settings, init_entries, master,
+                    phase_ends, rule, gain_gears)
+    coefficients, snapshots, error, levels = twin.coefficients, twin.snapshots, twin.error, twin.levels
     track = track_symbol(states, beats)
+    weights = [twin.bound_weight.get(b) for b in phase_ends] + [twin.bound_weight["end"]]
     return dict(states=states, gears=gears, init_entries=init_entries,
                 cancel_symbols=canceller_symbols(settings, schedule_function(states, gears), beats),
                 cancel=cancellation_db(model, coefficients.echo, coefficients.next),
@@ -338,6 +346,10 @@ def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settin
                 symbol_errors=symbol_errors(levels, sent, build, symbols),
                 track=track, track_errors=track_errors(levels, sent, track),
                 phase_cancel=[cancellation_db(model, *snapshots[b]) if b in snapshots else None for b in phase_ends],
+                phase_bound=[None if w is None else weighted_bound_db(model, w, build.echo_taps, build.next_taps)
+                             for w in weights],
+                rule_weight=[twin.rule_weight.get(b) for b in phase_ends] + [twin.rule_weight["end"]],
+                bound_weight=weights,
                 bound=solve(model, build=build).pair_snr_db if bound else [float("nan")] * PAIRS)
 
 
