@@ -9,7 +9,7 @@ from .float_model import StepRule
 from .params import PAIRS, Build
 from .selftest_startup import CABLES, CANCEL_TARGET_DB, RATES, SYMBOLS, TWIN_SNR_SPAN_DB, model_startup, \
     reset_settings, same_schedule, twin_startup
-from .steprule import RULE_GAIN_GEARS, RULE_OFFSET, RULE_REGISTERS, RULE_W_CAP
+from .steprule import RULE_FFE_INIT, RULE_GAIN_GEARS, RULE_OFFSET, RULE_REGISTERS, RULE_W_CAP
 
 FULL = Build()
 
@@ -43,7 +43,7 @@ def job(kind, cable, rate, symbols):
     else:
         rule = EXACT_RULE if kind == "exact" else GEARED_RULE
         result = twin_startup(cable, rate, build=FULL, symbols=symbols, master=True, settings=rule_settings(),
-                              rule=rule, gain_gears=RULE_GAIN_GEARS, bound=False)
+                              rule=rule, gain_gears=RULE_GAIN_GEARS, ffe_init=RULE_FFE_INIT, bound=False)
     result["seconds"] = time.monotonic() - started
     return result
 
@@ -128,6 +128,12 @@ def main(argv=None, computed=None):
                     f"| {str(model['track_errors'][p]):>6s} {str(twin['track_errors'][p]):>6s} "
                     f"{str(exact['track_errors'][p]):>6s} | {str(model['track']):>7s}")
             print(row, file=out)
+        print(f"{cable} {rate} MBd: W at the ends of CANCEL and EQUALIZE and at {args.symbols} symbols, exact / "
+              "geared, 1/LSB^2 over every update of the pair: " + "; ".join(
+                  " ".join(f"{exact['rule_weight'][k][p]:.3g}/{geared['rule_weight'][k][p]:.3g}" for k in range(3))
+                  for p in range(PAIRS)), file=out)
+        print(f"{cable} {rate} MBd: raw over residual power at the end of CANCEL, exact twin from cold: "
+              + " ".join(figure(v, 5) for v in exact["cancel_check_db"]) + " dB", file=out)
         misses += judge(cable, rate, model, twin, args.symbols)
         for p in range(PAIRS):
             if exact["cancel"][p] < CANCEL_TARGET_DB:

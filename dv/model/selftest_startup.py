@@ -168,6 +168,23 @@ def cancellation_db(model, echo, nxt):
     return result
 
 
+def check_ratio_db(model, echo, nxt):
+    """Raw sample power over residual power in CANCEL, per pair, as the CANCEL check sees them:
+    echo and NEXT through the symbol power, both with the ADC noise."""
+    from .cable import RESPONSE_SHIFT, SYMBOL_VARIANCE, quantized
+
+    true_echo = quantized(model.echo) / 2.0 ** RESPONSE_SHIFT
+    true_next = quantized(model.next) / 2.0 ** RESPONSE_SHIFT
+    result = []
+    for p, cancelled in enumerate(cancellation_db(model, echo, nxt)):
+        echo_power = np.sum(true_echo[p] ** 2)
+        raw = echo_power + sum(np.sum(true_next[3 * p + s] ** 2) for s in range(3))
+        left = echo_power * 10 ** (-cancelled / 10)
+        result.append(10 * np.log10((SYMBOL_VARIANCE * raw + model.noise_variance)
+                                    / (SYMBOL_VARIANCE * left + model.noise_variance)))
+    return result
+
+
 def pair_snr(errors):
     from .float_model import snr_db
 
@@ -175,7 +192,7 @@ def pair_snr(errors):
 
 
 def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, master, snapshots=(), rule=None,
-             gain_gears=0):
+             gain_gears=0, ffe_init=None):
     from .fixed import sign_extend
     from .float_model import FloatAdapt
 
@@ -189,7 +206,7 @@ def run_twin(build, model, x, txsym, beats, schedule, settings, init_entries, ma
         word = regs.words[sec("REG_FFE_HOLD")]
         hold = int(sign_extend(word & 0x3FFFF, sec("COEF_W"))) / (1 << sec("FFE_COEF_FRAC"))
     twin = FloatAdapt(build, table, schedule, filtered=True, master=master, hold=hold, rule=rule,
-                      gain_gears=gain_gears, noise_variance=model.noise_variance)
+                      gain_gears=gain_gears, noise_variance=model.noise_variance, ffe_init=ffe_init)
     error, _ = twin.run(x, txsym, beats, init_entries, snapshots)
     return twin
 
@@ -321,7 +338,7 @@ def symbol_errors(levels, sent, build, symbols):
 
 
 def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settings=None, seed=5, bound=True,
-                 rule=None, gain_gears=0):
+                 rule=None, gain_gears=0, ffe_init=None):
     """The same start-up through the floating-point twin, on the schedule the
     sequencer follows when every check passes, with the step table or a step
     rule for the cancellers. Cancellation and the least-squares bound are
@@ -335,7 +352,7 @@ def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settin
     states, gears = schedule_from_lengths(build, settings, beats, master, INIT_ENTRY)
     phase_ends = [starts["cancel"] + settings.cancel_len, starts["track"]]
     twin = run_twin(build, model, x, txsym, beats, schedule_function(states, gears), settings, init_entries, master,
-                    phase_ends, rule, gain_gears)
+                    phase_ends, rule, gain_gears, ffe_init)
     coefficients, snapshots, error, levels = twin.coefficients, twin.snapshots, twin.error, twin.levels
     track = track_symbol(states, beats)
     weights = [twin.bound_weight.get(b) for b in phase_ends] + [twin.bound_weight["end"]]
@@ -350,6 +367,8 @@ def twin_startup(cable, rate, build=SMALL, symbols=SYMBOLS, master=False, settin
                              for w in weights],
                 rule_weight=[twin.rule_weight.get(b) for b in phase_ends] + [twin.rule_weight["end"]],
                 bound_weight=weights,
+                cancel_check_db=check_ratio_db(model, *snapshots[phase_ends[0]]) if phase_ends[0] in snapshots
+                else None,
                 bound=solve(model, build=build).pair_snr_db if bound else [float("nan")] * PAIRS)
 
 
