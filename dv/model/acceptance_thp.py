@@ -220,20 +220,57 @@ def model_job(cable, rate, symbols, ours, prefix):
                 seconds=time.monotonic() - started)
 
 
-def run_twin(cable, rate, symbols, ours, stop=None):
+def run_twin(cable, rate, symbols, ours, stop=None, rule=None, settings=None, gain_gears=0, ffe_init=None):
     """The same start-up through the float twin, on the schedule the sequencer
-    follows when every check passes, to beat stop or to the end."""
+    follows when every check passes, to beat stop or to the end, with the
+    step table or a step rule for the cancellers."""
     from .float_thp import ThpTwin
 
-    settings = reset_settings()
+    settings = settings or reset_settings()
     model, beats, partner = prepare(cable, rate, symbols)
     x, _, line_codes, sent, _ = line_signals(model, symbols, FULL, settings, partner, ours)
     stop = stop or symbols
     init_entries = [INIT_ENTRY] if rate == 400 else [INIT_ENTRY, RATE_RESTART]
     states, gears = thp_schedule(FULL, settings, EXCHANGE_LEN, beats, INIT_ENTRY)
-    twin = ThpTwin(FULL, settings.step_table(), schedule_function(states, gears), filtered=True, master=True)
-    error, _ = twin.run(x[:stop], line_codes[:stop] / 2.0 ** sec("TXDAC_FRAC"), beats[:stop], init_entries)
+    twin = ThpTwin(FULL, settings.step_table(), schedule_function(states, gears), filtered=True, master=True,
+                   rule=rule, gain_gears=gain_gears, noise_variance=model.noise_variance, ffe_init=ffe_init)
+    starts = phase_starts(FULL, settings, EXCHANGE_LEN)
+    error, _ = twin.run(x[:stop], line_codes[:stop] / 2.0 ** sec("TXDAC_FRAC"), beats[:stop], init_entries,
+                        [starts["quiet"], starts["track"]])
     return twin, error, model, beats, sent, states, gears, init_entries
+
+
+def rule_job(kind, cable, rate, symbols):
+    """Both passes of the twin with the exact or the geared step rule and the rule's registers."""
+    from .acceptance import EXACT_RULE, GEARED_RULE, rule_settings
+    from .bound import weighted_bound_db
+    from .selftest_startup import check_ratio_db
+    from .steprule import RULE_FFE_INIT, RULE_GAIN_GEARS
+
+    started = time.monotonic()
+    rule = EXACT_RULE if kind == "exact" else GEARED_RULE
+    settings = rule_settings()
+    options = dict(rule=rule, settings=settings, gain_gears=RULE_GAIN_GEARS, ffe_init=RULE_FFE_INIT)
+    starts = phase_starts(FULL, settings, EXCHANGE_LEN)
+    zero = np.zeros((PAIRS, THP_TAPS), dtype=np.int64)
+    first = run_twin(cable, rate, symbols, zero, starts["exchange"] + EXCHANGE_WRITES_AT, **options)[0]
+    limit = 1 << (sec("COEF_W") - 1)
+    ours = np.clip(np.round(first.coefficients.dfe * (1 << sec("FB_COEF_FRAC"))), -limit, limit - 1)
+    twin, error, model, beats, sent, states, gears, init_entries = run_twin(cable, rate, symbols,
+                                                                            ours.astype(np.int64), **options)
+    ends = [starts["quiet"], starts["track"]]
+    track = track_symbol(states, beats)
+    weights = [twin.bound_weight.get(b) for b in ends] + [twin.bound_weight["end"]]
+    return dict(cancel=cancellation_db(model, twin.coefficients.echo, twin.coefficients.next),
+                phase_cancel=[cancellation_db(model, *twin.snapshots[b]) if b in twin.snapshots else None
+                              for b in ends],
+                phase_bound=[None if w is None else weighted_bound_db(model, w, FULL.echo_taps, FULL.next_taps)
+                             for w in weights],
+                rule_weight=[twin.rule_weight.get(b) for b in ends] + [twin.rule_weight["end"]],
+                cancel_check_db=check_ratio_db(model, *twin.snapshots[ends[0]]) if ends[0] in twin.snapshots
+                else None,
+                snr=pair_snr(error[snr_window(FULL, symbols)]), track=track,
+                track_errors=track_errors(twin.levels, sent, track), seconds=time.monotonic() - started)
 
 
 def twin_first_pass(cable, rate, symbols):
@@ -297,6 +334,26 @@ def judge(cable, rate, model, twin, symbols):
     return misses
 
 
+def print_rule(out, cable, rate, twin, exact, geared):
+    """Cancellation of the twins with the step rule at the phase ends, beside the table twin and the bound."""
+    from .steprule import RULE_OFFSET, RULE_W_CAP
+
+    print(f"{cable} {rate} MBd, step rule (offsets {RULE_OFFSET[0]} and {RULE_OFFSET[1]}, W cap {RULE_W_CAP:g}): "
+          "cancellation exact / geared / bound at the ends of CANCEL and EQUALIZE and at the end, table twin at "
+          "the end; SNR exact / geared; errors from TRACK entry exact / geared; raw over residual at the end of "
+          "CANCEL (exact)", file=out)
+    for p in range(PAIRS):
+        row = f"{cable:6s} {rate:4d} {p:4d} "
+        for k in range(2):
+            row += (f"| {figure(exact['phase_cancel'][k][p])} {figure(geared['phase_cancel'][k][p])} "
+                    f"{figure(exact['phase_bound'][k][p])} ")
+        row += (f"| {figure(exact['cancel'][p])} {figure(geared['cancel'][p])} {figure(exact['phase_bound'][2][p])} "
+                f"{figure(twin['cancel'][p])} | {figure(exact['snr'][p])} {figure(geared['snr'][p])} "
+                f"| {str(exact['track_errors'][p]):>6s} {str(geared['track_errors'][p]):>6s} "
+                f"| {figure(exact['cancel_check_db'][p])}")
+        print(row, file=out)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=2)
@@ -319,6 +376,9 @@ def main(argv=None):
             futures[("model",) + case] = pool.submit(model_job, *case, args.symbols, first["ours"], first["prefix"])
             first = results[("twin first",) + case] = firsts[("twin first",) + case].result()
             futures[("twin",) + case] = pool.submit(twin_job, *case, args.symbols, first["ours"])
+        for kind in ("exact", "geared"):
+            for case in cases:
+                futures[(kind,) + case] = pool.submit(rule_job, kind, *case, args.symbols)
         for key, future in futures.items():
             results[key] = future.result()
 
@@ -346,6 +406,7 @@ def main(argv=None):
                   f"{figure(twin['least_squares'][p])} | {figure(model['snr'][p])} "
                   f"{figure(twin['snr'][p])} {figure(twin['bound'][p])} | {str(model['track_errors'][p]):>6s} "
                   f"{str(twin['track_errors'][p]):>6s} | {str(model['track']):>7s}", file=out)
+        print_rule(out, cable, rate, twin, results[("exact", cable, rate)], results[("geared", cable, rate)])
         misses += judge(cable, rate, model, twin, args.symbols)
     for (kind, cable, rate), result in results.items():
         print(f"{kind} {cable} {rate} MBd: {result['seconds']:.0f} s", file=out)

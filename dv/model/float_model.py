@@ -170,6 +170,85 @@ def quarter_step(shift):
     return 2.0 ** -(shift >> 2) * RULE_MANTISSA[shift & 3]
 
 
+class RuleState:
+    """Error averages, weights and the bound's weight of the canceller step rule, per victim pair.
+
+    The residual average is taken in CANCEL and the slicer and filtered error
+    averages in EQUALIZE and TRACK, each from 0 after INIT. The rule adds
+    nothing to W, and the table step applies, until the average it reads has
+    taken 2^leak values, because a young average is far under the true power
+    and would give the first updates a weight that stalls the cancellers."""
+
+    def __init__(self, rule, groups, pre, noise_variance):
+        self.rule = rule
+        self.groups = groups
+        self.pre = pre
+        self.noise_variance = noise_variance
+        self.leak = 2.0 ** -(rule.leak if rule else 10)
+        self.full = 1 << (rule.leak if rule else 10)
+        self.bound_weight = np.zeros(PAIRS)
+        self.clear()
+
+    def clear(self):
+        self.residual_power = np.zeros(PAIRS)
+        self.filtered_power = np.zeros(PAIRS)
+        self.slicer_power = np.zeros(PAIRS)
+        self.referred_power = np.zeros(PAIRS)
+        self.residual_age = self.slicer_age = 0
+        self.weight = np.zeros((PAIRS, self.groups))
+        self.geared_weight = np.zeros(PAIRS)
+
+    def rule_weight(self):
+        """W summed over every update of each pair."""
+        if self.rule and self.rule.geared:
+            return self.geared_weight.copy()
+        return self.weight.sum(axis=1)
+
+    def take_residual(self, residual):
+        self.residual_power += (residual ** 2 - self.residual_power) * self.leak
+        self.residual_age += 1
+
+    def take_slicer(self, error):
+        self.slicer_power += (error ** 2 - self.slicer_power) * self.leak
+        self.slicer_age += 1
+
+    def take_filtered(self, filtered_error, ffe):
+        """The filtered error, and its power referred to the canceller input through the FFE energy."""
+        self.filtered_power += (filtered_error ** 2 - self.filtered_power) * self.leak
+        gain = np.sum(ffe ** 2, axis=1)
+        self.referred_power = self.filtered_power / np.maximum(gain, 1e-30) ** 2
+
+    def steps(self, cancel, group, echo_shift, next_shift, ffe):
+        """Echo and NEXT steps per pair of one canceller update, echo_shift not STEP_STOP."""
+        rule = self.rule
+        echo_step = np.full(PAIRS, 2.0 ** -echo_shift)
+        next_step = np.full(PAIRS, 2.0 ** -next_shift)
+        if self.noise_variance is not None:
+            bound_power = self.noise_variance if cancel else self.referred_power
+            self.bound_weight += 1.0 / (self.groups * np.maximum(bound_power, 1e-30))
+        ready = (self.residual_age if cancel else self.slicer_age) >= self.full
+        if not rule or not ready:
+            return echo_step, next_step
+        if not rule.geared:
+            power = np.maximum(self.residual_power if cancel else self.referred_power, 1e-30)
+            self.weight[:, group] += np.minimum(1.0 / power, 2.0 ** RULE_INCREMENT_LIMIT)
+            step = SIGN_LOSS / (np.sqrt(power) * SYMBOL_POWER * self.weight[:, group])
+            return np.minimum(echo_step, step), np.minimum(next_step, step)
+        for p in range(PAIRS):
+            if cancel:
+                log_power = quarter_log(self.residual_power[p])
+            else:
+                log_power = quarter_log(self.slicer_power[p]) - 2 * quarter_log(abs(ffe[p, self.pre]))
+            log_power = min(max(log_power, RULE_POWER_RANGE[0]), RULE_POWER_RANGE[1])
+            increment = 2.0 ** -(log_power >> 2) * RULE_INCREMENT[log_power & 3]
+            self.geared_weight[p] = min(self.geared_weight[p] + increment, rule.w_cap)
+            base = (log_power >> 1) + quarter_log(self.geared_weight[p])
+            echo_step[p] = quarter_step(max(4 * echo_shift, base + rule.offset[0]))
+            if next_shift != STEP_STOP:
+                next_step[p] = quarter_step(max(4 * next_shift, base + rule.offset[1]))
+        return echo_step, next_step
+
+
 class FloatAdapt:
     """Floating-point twin of the adapting datapath.
 
@@ -238,17 +317,7 @@ class FloatAdapt:
         tx_levels = level(txsym)
         ing_lat, dec_lat = sec("ING_LAT"), sec("DEC_LAT")
         fb_decide, cancel_decide = sec("FB_DECIDE"), sec("CANCEL_DECIDE")
-        rule = self.rule
-        leak = 2.0 ** -(rule.leak if rule else 10)
-        residual_power = np.zeros(PAIRS)
-        filtered_power = np.zeros(PAIRS)
-        slicer_power = np.zeros(PAIRS)
-        # beats each average has taken since INIT
-        residual_age = slicer_age = 0
-        full = 1 << (rule.leak if rule else 10)
-        weight = np.zeros((PAIRS, groups))
-        geared_weight = np.zeros(PAIRS)
-        bound_weight = np.zeros(PAIRS)
+        rules = self.rule_state = RuleState(self.rule, groups, pre, self.noise_variance)
         self.snapshots = {}
         self.bound_weight = {}
         self.rule_weight = {}
@@ -256,10 +325,10 @@ class FloatAdapt:
         for b in range(count):
             if b in wanted:
                 self.snapshots[b] = (echo.copy(), nxt.copy())
-                self.bound_weight[b] = bound_weight.copy()
-                self.rule_weight[b] = geared_weight.copy() if rule and rule.geared else weight.sum(axis=1)
+                self.bound_weight[b] = rules.bound_weight.copy()
+                self.rule_weight[b] = rules.rule_weight()
             if self.watch is not None:
-                self.watch(b, ffe, dfe, slicer_power)
+                self.watch(b, ffe, dfe, rules.slicer_power)
             cycle = int(beats[b])
             while write_at and cycle > write_at[0]:
                 write_at.pop(0)
@@ -269,12 +338,7 @@ class FloatAdapt:
                 dfe[...] = 0
                 ffe[...] = 0
                 ffe[:, pre] = self.ffe_init
-                residual_power[...] = 0
-                filtered_power[...] = 0
-                slicer_power[...] = 0
-                residual_age = slicer_age = 0
-                weight[...] = 0
-                geared_weight[...] = 0
+                rules.clear()
             state, _ = self.schedule(cycle)
             monitoring = state in (EQUALIZE, TRACK)
             if self.hold is not None and not self.master and state in (EQUALIZE, TRACK):
@@ -290,8 +354,7 @@ class FloatAdapt:
             replica += paths.reshape(PAIRS, 3).sum(axis=1)
             residual[row] = x[b] - replica
             if state == CANCEL:
-                residual_power += (residual[row] ** 2 - residual_power) * leak
-                residual_age += 1
+                rules.take_residual(residual[row])
             shift = self.shift("ffe", cycle + ing_lat + 1)
             ffe_step[row] = 0 if shift == STEP_STOP else residual[row] * 2.0 ** -shift
 
@@ -310,8 +373,7 @@ class FloatAdapt:
                 path_hat[at] = hat[at][PATH_AGGRESSOR]
                 error[at] = z - hat[at]
                 if monitoring:
-                    slicer_power += (error[at] ** 2 - slicer_power) * leak
-                    slicer_age += 1
+                    rules.take_slicer(error[at])
                 decide = cycle + fb_decide
                 if self.schedule(decide)[0] in (CANCEL, EQUALIZE, TRACK):
                     sign = np.where(error[at] >= 0, 1.0, -1.0)
@@ -338,10 +400,7 @@ class FloatAdapt:
                 at = pad + j
                 filtered_error = np.einsum("pk,kp->p", ffe, error[at - pre:at - pre + ffe_taps])
                 if monitoring:
-                    filtered_power += (filtered_error ** 2 - filtered_power) * leak
-                # filtered error power referred to the canceller input
-                gain = np.sum(ffe ** 2, axis=1)
-                referred_power = filtered_power / np.maximum(gain, 1e-30) ** 2
+                    rules.take_filtered(filtered_error, ffe)
             if j >= 0 and state in (CANCEL, EQUALIZE, TRACK):
                 if state == CANCEL:
                     cancel_error = residual[at]
@@ -353,41 +412,16 @@ class FloatAdapt:
                 depth = at - ALIGN_OFFSET
                 group = j % groups
                 echo_shift, next_shift = self.shift("echo", decide), self.shift("next", decide)
-                echo_step = np.full(PAIRS, 2.0 ** -echo_shift)
                 next_step = np.full(PAIRS, 2.0 ** -next_shift)
-                # the rule waits until its error average has filled
-                ready = (residual_age if state == CANCEL else slicer_age) >= full
                 if echo_shift != STEP_STOP:
-                    power = residual_power if state == CANCEL else referred_power
-                    if self.noise_variance is not None:
-                        bound_power = self.noise_variance if state == CANCEL else referred_power
-                        bound_weight += 1.0 / (groups * bound_power)
-                    if rule and not rule.geared and ready:
-                        increment = np.minimum(1.0 / np.maximum(power, 1e-30), 2.0 ** RULE_INCREMENT_LIMIT)
-                        weight[:, group] += increment
-                        step = SIGN_LOSS / (np.sqrt(np.maximum(power, 1e-30)) * SYMBOL_POWER * weight[:, group])
-                        echo_step = np.minimum(echo_step, step)
-                        next_step = np.minimum(next_step, step)
-                    elif rule and ready:
-                        for p in range(PAIRS):
-                            if state == CANCEL:
-                                log_power = quarter_log(residual_power[p])
-                            else:
-                                log_power = quarter_log(slicer_power[p]) - 2 * quarter_log(abs(ffe[p, pre]))
-                            log_power = min(max(log_power, RULE_POWER_RANGE[0]), RULE_POWER_RANGE[1])
-                            increment = 2.0 ** -(log_power >> 2) * RULE_INCREMENT[log_power & 3]
-                            geared_weight[p] = min(geared_weight[p] + increment, rule.w_cap)
-                            base = (log_power >> 1) + quarter_log(geared_weight[p])
-                            echo_step[p] = quarter_step(max(4 * echo_shift, base + rule.offset[0]))
-                            if next_shift != STEP_STOP:
-                                next_step[p] = quarter_step(max(4 * next_shift, base + rule.offset[1]))
+                    echo_step, next_step = rules.steps(state == CANCEL, group, echo_shift, next_shift, ffe)
                     window = levels[depth - echo_taps + 1:depth + 1][::-1]
                     echo[:, group::groups] += (sign * echo_step)[:, None] * window[group::groups].T
                 if next_shift != STEP_STOP:
                     window = path_levels[depth - next_taps + 1:depth + 1][::-1]
                     nxt[:, group::groups] += (sign * next_step)[PATH_VICTIM][:, None] * window[group::groups].T
-        self.bound_weight["end"] = bound_weight.copy()
-        self.rule_weight["end"] = geared_weight.copy() if rule and rule.geared else weight.sum(axis=1)
+        self.bound_weight["end"] = rules.bound_weight.copy()
+        self.rule_weight["end"] = rules.rule_weight()
         self.coefficients = FloatSet(echo=echo, next=nxt, fext=fext, ffe=ffe, dfe=dfe)
         self.levels = hat[pad:pad + count - pre]
         self.error = error[pad:pad + count - pre]

@@ -2,10 +2,10 @@
 
 import numpy as np
 
-from .float_model import PATH_AGGRESSOR, PATH_VICTIM, FloatAdapt, FloatSet, slice_index
+from .float_model import PATH_AGGRESSOR, PATH_VICTIM, FloatAdapt, FloatSet, RuleState, slice_index
 from .params import PAIRS, PATHS, sec
 from .sec_model import ALIGN_OFFSET, FEXT_FIRST_LAG, level
-from .sequencer import CANCEL, EQUALIZE, PAM2_STATES, QUIET, STEP_STOP, TRACK
+from .sequencer import CANCEL, EQUALIZE, IDLE, INIT, PAM2_STATES, QUIET, STEP_STOP, TRACK
 
 PAM2_LEVEL = 9.0
 MODULO = 32.0
@@ -54,18 +54,25 @@ class ThpTwin(FloatAdapt):
         write_at = [e + sec("INIT_WRITE") for e in sorted(init_entries)]
         ing_lat, dec_lat = sec("ING_LAT"), sec("DEC_LAT")
         fb_decide, cancel_decide = sec("FB_DECIDE"), sec("CANCEL_DECIDE")
+        rules = self.rule_state = RuleState(self.rule, groups, pre, self.noise_variance)
         self.snapshots = {}
+        self.bound_weight = {}
+        self.rule_weight = {}
         wanted = set(snapshots)
         for b in range(count):
             if b in wanted:
                 self.snapshots[b] = (echo.copy(), nxt.copy())
+                self.bound_weight[b] = rules.bound_weight.copy()
+                self.rule_weight[b] = rules.rule_weight()
             cycle = int(beats[b])
             while write_at and cycle > write_at[0]:
                 write_at.pop(0)
                 for taps in (echo, nxt, fext, ffe, tfb):
                     taps[...] = 0
                 ffe[:, pre] = self.ffe_init
+                rules.clear()
             state, _ = self.schedule(cycle)
+            monitoring = state not in (IDLE, INIT, CANCEL, QUIET)
             row = pad + b
             levels[row] = 0 if state == QUIET else line[b]
             path_levels[row] = levels[row][PATH_AGGRESSOR]
@@ -76,6 +83,8 @@ class ThpTwin(FloatAdapt):
             paths = np.einsum("sk,ks->s", nxt, path_levels[depth - next_taps + 1:depth + 1][::-1])
             replica += paths.reshape(PAIRS, 3).sum(axis=1)
             residual[row] = x[b] - replica
+            if state == CANCEL:
+                rules.take_residual(residual[row])
             shift = self.shift("ffe", cycle + ing_lat + 1)
             ffe_step[row] = 0 if shift == STEP_STOP else residual[row] * 2.0 ** -shift
 
@@ -100,18 +109,24 @@ class ThpTwin(FloatAdapt):
                 signs[at] = np.where(u >= 0, PAM2_LEVEL, -PAM2_LEVEL)
                 folded[at] = a
                 error[at] = f - a
+                if monitoring:
+                    rules.take_slicer(error[at])
 
                 decide = cycle + fb_decide
                 decide_state = self.schedule(decide)[0]
                 if decide_state in (CANCEL, EQUALIZE, TRACK):
                     sign = np.where(error[at] >= 0, 1.0, -1.0)
-                    if self.shift("ffe", decide) != STEP_STOP:
-                        ffe -= sign[:, None] * ffe_step[at + pre - ffe_taps + 1:at + pre + 1][::-1].T
+                    gain_only = self.gain_gear(decide)
+                    window = ffe_step[at + pre - ffe_taps + 1:at + pre + 1][::-1]
+                    if self.shift("ffe", decide) != STEP_STOP and gain_only:
+                        ffe[:, pre] -= sign * window[pre]
+                    elif self.shift("ffe", decide) != STEP_STOP:
+                        ffe -= sign[:, None] * window.T
                     shift = self.shift("dfe", decide)
-                    if shift != STEP_STOP and decide_state == EQUALIZE:
+                    if shift != STEP_STOP and decide_state == EQUALIZE and not gain_only:
                         tfb += sign[:, None] * back.T * 2.0 ** -shift
                     shift = self.shift("fext", decide)
-                    if shift != STEP_STOP:
+                    if shift != STEP_STOP and not gain_only:
                         group = n % groups
                         fext[:, group::groups] += sign[PATH_VICTIM][:, None] * lagged[group::groups].T \
                             * 2.0 ** -shift
@@ -120,25 +135,32 @@ class ThpTwin(FloatAdapt):
             j = b - lead
             decide = cycle + cancel_decide
             state, _ = self.schedule(decide)
-            if j >= 0 and state in (CANCEL, EQUALIZE, TRACK):
+            if j >= 0:
                 at = pad + j
+                filtered_error = np.einsum("pk,kp->p", ffe, error[at - pre:at - pre + ffe_taps])
+                if monitoring:
+                    rules.take_filtered(filtered_error, ffe)
+            if j >= 0 and state in (CANCEL, EQUALIZE, TRACK):
                 if state == CANCEL:
                     cancel_error = residual[at]
                 elif self.filtered:
-                    cancel_error = np.einsum("pk,kp->p", ffe, error[at - pre:at - pre + ffe_taps])
+                    cancel_error = filtered_error
                 else:
                     cancel_error = error[at]
                 sign = np.where(cancel_error >= 0, 1.0, -1.0)
                 depth = at - ALIGN_OFFSET
                 group = j % groups
-                shift = self.shift("echo", decide)
-                if shift != STEP_STOP:
+                echo_shift, next_shift = self.shift("echo", decide), self.shift("next", decide)
+                next_step = np.full(PAIRS, 2.0 ** -next_shift)
+                if echo_shift != STEP_STOP:
+                    echo_step, next_step = rules.steps(state == CANCEL, group, echo_shift, next_shift, ffe)
                     window = levels[depth - echo_taps + 1:depth + 1][::-1]
-                    echo[:, group::groups] += sign[:, None] * window[group::groups].T * 2.0 ** -shift
-                shift = self.shift("next", decide)
-                if shift != STEP_STOP:
+                    echo[:, group::groups] += (sign * echo_step)[:, None] * window[group::groups].T
+                if next_shift != STEP_STOP:
                     window = path_levels[depth - next_taps + 1:depth + 1][::-1]
-                    nxt[:, group::groups] += sign[PATH_VICTIM][:, None] * window[group::groups].T * 2.0 ** -shift
+                    nxt[:, group::groups] += (sign * next_step)[PATH_VICTIM][:, None] * window[group::groups].T
+        self.bound_weight["end"] = rules.bound_weight.copy()
+        self.rule_weight["end"] = rules.rule_weight()
         self.coefficients = FloatSet(echo=echo, next=nxt, fext=fext, ffe=ffe, dfe=tfb)
         self.levels = folded[pad:pad + count - pre]
         return error[pad:pad + count - pre], residual[pad:pad + count]
