@@ -5,7 +5,7 @@ from .regs import STEP_TABLE_RESET
 # OFFSET of echo and NEXT in quarter bits
 RULE_OFFSET = (14, 14)
 # W saturation in 1 / LSB^2, summed over every update decision of a pair
-RULE_W_CAP = float(1 << 17)
+RULE_W_CAP = float(3 << 16)
 # EQUALIZE gears in which only the FFE main tap adapts
 RULE_GAIN_GEARS = 0
 # FFE main tap after INIT in level per LSB (FFE_INIT.VALUE 0x2000)
