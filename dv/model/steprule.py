@@ -22,5 +22,6 @@ def rule_steps():
     return {name: tuple(tuple(row) for row in rows) for name, rows in steps.items()}
 
 
-# start-up registers written over their reset values for the rule's runs
-RULE_REGISTERS = {"steps": rule_steps()}
+# start-up registers written over their reset values for the rule's runs: a longer CANCEL turn, because
+# from a cold start CANCEL is limited by the rate and not by the noise
+RULE_REGISTERS = {"steps": rule_steps(), "cancel_len": 0x18000}
