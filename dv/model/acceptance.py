@@ -75,7 +75,7 @@ def judge(cable, rate, model, twin, symbols):
 def main(argv=None, computed=None):
     """computed may hold results of earlier jobs by (kind, cable, rate), which are not run again."""
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=6)
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
     parser.add_argument("--cables", nargs="+", default=list(CABLES))
     parser.add_argument("--rates", nargs="+", type=int, default=list(RATES))
