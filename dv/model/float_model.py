@@ -265,8 +265,6 @@ class FloatAdapt:
         self.rule = rule
         self.gain_gears = gain_gears
         self.noise_variance = noise_variance
-        # called before every beat with the beat, FFE, DFE and MSE average, for tracing
-        self.watch = None
         self.ffe_init = FFE_INIT_RESET / (1 << sec("FFE_COEF_FRAC")) if ffe_init is None else ffe_init
         self.steps = steps
         self.schedule = schedule
@@ -327,8 +325,6 @@ class FloatAdapt:
                 self.snapshots[b] = (echo.copy(), nxt.copy())
                 self.bound_weight[b] = rules.bound_weight.copy()
                 self.rule_weight[b] = rules.rule_weight()
-            if self.watch is not None:
-                self.watch(b, ffe, dfe, rules.slicer_power)
             cycle = int(beats[b])
             while write_at and cycle > write_at[0]:
                 write_at.pop(0)
