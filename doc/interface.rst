@@ -1602,7 +1602,8 @@ decision n from cycle U + 1.
    * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``
      - U
    * - ``CTRL.MASTER``, ``train_state``, ``PHASE_CFG.MASTER_CODE``,
-       ``LOCK_CFG.WINDOW``
+       ``LOCK_CFG.WINDOW``, ``LOCK_MSE.THRESH``, and ``TIMING_CFG.PAIRS`` and
+       ``MSE_p`` for Q
      - every cycle t, for the rules of that cycle
 
 In real units the proportional path moves the phase by 2^-KP_SHIFT code per
@@ -1622,8 +1623,8 @@ codes per symbol, so a KI_SHIFT of 29 or less holds 100 ppm.
 Lock detector
 ~~~~~~~~~~~~~
 
-Lock is judged on a leaky average of z and on the integral term. The loop
-keeps the average S, with 10 fraction bits (34 bits in the DFE build, 36 bits
+Lock is judged on a leaky average of z, on the integral term and on the
+error of every selected pair. The loop keeps the average S, with 10 fraction bits (34 bits in the DFE build, 36 bits
 in the THP build), and the count C of decisions judged in a row with the
 average inside the window. With A = S >>> 10, the average in the units of z,
 W the ``LOCK_CFG.WINDOW`` of cycle t and T read as a signed 24-bit number,
@@ -1631,9 +1632,14 @@ the window and the lock follow in every cycle t::
 
     X                = W if lock(t) = 0, and 2 * W if lock(t) = 1
     lock(t + 1)      = run(t) and C(t) = 4096 and -X < A(t) < X and -F < T(t) < F
+                       and Q(t)
     lock_lost(t + 1) = lock(t) and run(t) and not lock(t + 1)
 
-where F is ``SEC_TIMING_LOCK_FREQ`` (8192). At the end of U, if run(U)
+where F is ``SEC_TIMING_LOCK_FREQ`` (8192). Q(t) holds if ``MSE_p`` is below
+``LOCK_MSE.THRESH`` in cycle t for every pair set in ``TIMING_CFG.PAIRS`` in
+cycle t, and holds with no pair set. ``MSE_p`` is the value the register
+reads in cycle t, ``min(M_p >>> 8, 2^24 - 1)`` with M_p as it stands in t
+(see `Monitors`_). At the end of U, if run(U)
 holds, decision n updates S and C, with A and X as they stand in U::
 
     S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if judged    (leak 10)
@@ -1662,6 +1668,21 @@ bit. Because C counts only decisions with an open eye, a slave whose
 equalizers have not opened the eye does not claim lock. At the
 reset window of 256 (one level squared) and the slope above, lock is taken
 with an average phase error below 0.2 code and kept below 0.4 code.
+
+The MSE term catches a loop that has lost its line in the THP build. There
+the modulo slicer folds every error into one level, so a lost loop keeps
+every eye open and averages near 1/3 level squared (0.33 to 0.34 on a wrong
+set), while a healthy long cable at 400 MBd runs near 0.2 to 0.26. Its z
+then averages near zero as well, and without the term such a loop could keep
+lock while every decision is wrong. ``LOCK_MSE`` resets to 0x004C00 (0.297
+level squared) in the THP build, halfway between the two. At the reset
+``MSE_CFG.LEAK`` of 10 the average of a lost loop has a standard deviation
+of about 0.007, so it stays above the threshold, and a healthy long cable
+stays below it by about four deviations of its own. The DFE build, whose
+lost loop closes the eye on its way (see below), resets it to 0x008000 (0.5),
+which leaves the margin its long cable needs at 400 MBd. Q needs no
+settling of its own, because M_p moves slowly, and lock drops without
+restarting the wait when the error rises and comes back as soon as it falls.
 
 The other two terms keep a loop whose phase keeps turning from claiming lock,
 because such a loop can hold the average of z near zero. T is the phase step
@@ -2510,6 +2531,14 @@ ignore writes.
      - RW
      - 08000
      - symbols a slave may spend in TRACK without lock, 0 for no limit
+   * - 0x055
+     - LOCK_MSE
+     - 23:0
+     - THRESH
+     - RW
+     - see text
+     - lock needs ``MSE_p`` below this on every selected pair (Q8.16),
+       reset 0x008000 in the DFE build and 0x004C00 in the THP build
    * - 0x058
      - CAPTURE_CFG
      - 8:0
