@@ -993,16 +993,28 @@ and the sequencer restarts from the next cycle.
 
 The MSE average is cleared only in INIT, so TRACK starts from the average
 that passed the EQUALIZE check, and each divergence count starts at 0 with
-the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. Software
-keeps ``MSE_EQ_THRESH`` at or below ``MSE_DIV_THRESH`` (the reset values are
-0x00C000 and 0x010000), so every pair enters TRACK at or below the divergence
-threshold and counts only once TRACK raises its average above it. No register
-enforces the rule. With ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can
-pass EQUALIZE with ``MSE_p`` above the divergence threshold, and its count
-then grows from the first decision of TRACK. Unless one of its updates leaves
-``MSE_p`` at or below ``MSE_DIV_THRESH`` first, the count reaches
-``DIV_COUNT`` after that many decisions, which sets ``DIVERGE`` and restarts
-as above.
+the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. In the
+DFE build the reset values (0x00C000 for ``MSE_EQ_THRESH`` and 0x010000 for
+``MSE_DIV_THRESH``) keep the EQUALIZE threshold at or below the divergence
+threshold, so every pair enters TRACK at or below it and counts only once
+TRACK raises its average above it. No register enforces the rule. With
+``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can pass EQUALIZE with
+``MSE_p`` above the divergence threshold, and its count then grows from the
+first decision of TRACK. Unless one of its updates leaves ``MSE_p`` at or
+below ``MSE_DIV_THRESH`` first, the count reaches ``DIV_COUNT`` after that
+many decisions, which sets ``DIVERGE`` and restarts as above.
+
+The THP build resets ``MSE_DIV_THRESH`` to 0x004C00 (0.297 level squared),
+because its modulo slicer folds every error into one level. A wrong set or a
+lost loop then averages near 1/3 level squared (0.33 to 0.34 measured on a
+wrong set) and never reaches one level squared, while a healthy long cable
+at 400 MBd runs near 0.2 to 0.26. The reset ``MSE_CFG.LEAK`` of 10 averages
+over about 1,000 decisions, which puts the folded average about five
+standard deviations above the threshold and a healthy long cable about four
+below it, and ``DIV_COUNT`` (4,096) asks for four such spans in a row. The
+THP build thus resets ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH``, so a pair
+that passes EQUALIZE between the two starts TRACK counting, and the
+equalizers have ``DIV_COUNT`` decisions to bring it below.
 
 A slave also gives up on a timing loop that does not lock. In TRACK with
 ``CTRL.MASTER`` clear, the sequencer counts the beats in a row whose cycle
@@ -1013,14 +1025,14 @@ already past a lowered limit counts as reaching it), ``IRQ_STATUS.DIVERGE``
 is set and the sequencer restarts from the next cycle, as for the MSE count.
 A ``LOCK_LIMIT`` of 0 turns the lock count off.
 
-The MSE count alone cannot catch a line that has lost timing. The PAM16
+The MSE count alone is slow to catch a line that has lost timing. The PAM16
 slicer keeps the error of an inner level within one level, so a sampling
 instant that sweeps across the symbol gives an MSE near 1/3 level squared,
-while a healthy long cable at 400 MBd runs near 0.26 level squared. No
-threshold separates the two with any margin, but the lock detector does,
-because a loop that follows its line locks after one wait of
-``SEC_TIMING_LOCK_WAIT`` decisions, and one that cannot follow never locks
-(see `Lock detector`_). The reset limit of 32,768 symbols is eight waits.
+while a healthy long cable at 400 MBd runs near 0.26 level squared. The lock
+detector tells them apart more surely, because a loop that follows its line
+locks after one wait of ``SEC_TIMING_LOCK_WAIT`` decisions, and one that
+cannot follow never locks (see `Lock detector`_). The reset limit of 32,768
+symbols is eight waits.
 
 ``TRAIN_FAIL``, ``DIVERGE`` and ``TRAIN_DONE`` (set on entering TRACK) read 1
 in ``IRQ_STATUS`` from the second cycle of the state that follows the event.
@@ -2401,8 +2413,9 @@ ignore writes.
      - 23:0
      - THRESH
      - RW
-     - 010000
-     - divergence threshold (Q8.16)
+     - see text
+     - divergence threshold (Q8.16), reset 0x010000 in the DFE build and
+       0x004C00 in the THP build
    * - 0x046
      - DIV_COUNT
      - 19:0
