@@ -1696,7 +1696,7 @@ which leaves the margin its long cable needs at 400 MBd. Q needs no
 settling of its own, because M_p moves slowly, and lock drops without
 restarting the wait when the error rises and comes back as soon as it falls.
 
-The other two terms keep a loop whose phase keeps turning from claiming lock,
+The frequency and eye terms keep a loop whose phase keeps turning from claiming lock,
 because such a loop can hold the average of z near zero. T is the phase step
 the loop adds every symbol, and F is 1/16 code per symbol, about 490 ppm, so
 a loop that follows 100 ppm (T near 1,678) meets it with room for the
@@ -1719,9 +1719,23 @@ Starting, stopping and reset
 At the end of every cycle t in which run(t) is false, I, T, S, C and E are
 cleared, and settled(t + 1) is false. If ``CTRL.MASTER`` is set in t, P is loaded with
 ``MASTER_CODE * 2^17``, so ``phase_code`` follows ``PHASE_CFG.MASTER_CODE``
-one cycle later. Otherwise P keeps its value. A slave therefore holds its
-phase through IDLE, INIT, CANCEL and QUIET, and each acquisition starts from
-the phase the last one left, with an empty integrator and lock low. When the
+one cycle later. Otherwise P keeps its value, except in a cycle t whose
+state is INIT or IDLE when the state of t - 1 was EQUALIZE. Such a cycle
+ends an EQUALIZE that did not pass (a failed check, or a START, HALT or rate
+change during EQUALIZE), and at its end ``P <- (P + 2^23) mod 2^24``, half a
+symbol (64 codes), so ``phase_code`` shows the move from t + 1. A slave
+therefore holds its phase through IDLE, INIT, CANCEL and QUIET, and each
+acquisition starts from the phase the last one left, or half a symbol from
+it after a failed EQUALIZE, with an empty integrator and lock low.
+
+The move is there for the start phase at which the slave's eye never opens.
+The loop takes no decision until the eye opens, so without the move such a
+slave would fail its EQUALIZE check and restart at the same phase forever.
+Half a symbol away from the worst phase is the best one, and a slave that
+fails there as well moves back and keeps alternating, which shows in
+``IRQ_STATUS.TRAIN_FAIL``. Any EQUALIZE restart moves the phase, whatever
+caused it, because the cause does not matter to the next start, and the
+master, whose P follows ``PHASE_CFG.MASTER_CODE``, never moves. When the
 loop stops, lock falls in the next cycle without ``lock_lost``, and a
 decision that reaches U after that is not taken.
 
