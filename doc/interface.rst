@@ -1720,7 +1720,8 @@ At the end of every cycle t in which run(t) is false, I, T, S, C and E are
 cleared, and settled(t + 1) is false. If ``CTRL.MASTER`` is set in t, P is loaded with
 ``MASTER_CODE * 2^17``, so ``phase_code`` follows ``PHASE_CFG.MASTER_CODE``
 one cycle later. Otherwise P keeps its value, except in a cycle t whose
-state is INIT or IDLE when the state of t - 1 was EQUALIZE. Such a cycle
+state is INIT or IDLE when the state of t - 1 was EQUALIZE and ``reset``
+was low in t - 1. Such a cycle
 ends an EQUALIZE that did not pass (a failed check, or a START, HALT or rate
 change during EQUALIZE), and at its end ``P <- (P + 2^23) mod 2^24``, half a
 symbol (64 codes), so ``phase_code`` shows the move from t + 1. A slave
@@ -1983,7 +1984,8 @@ Registers
 
 Reset values are given in hexadecimal. ``BUILD``, ``TAPS`` and ``TAPS2``
 read the tap counts of the build, and their reset column gives the full-size
-values. RW fields can be read back, RO fields
+values. Where the reset column gives two values (``a / b``), the DFE build
+resets the field to a and the THP build to b. RW fields can be read back, RO fields
 ignore writes (the word answers SLAVEERROR if every field in it is RO), W1C
 bits clear where a one is written, WC counters clear on any write with a lane
 enabled, and CMD fields act once and read zero. Unlisted bits read zero and
@@ -2427,9 +2429,8 @@ ignore writes.
      - 23:0
      - THRESH
      - RW
-     - see text
-     - divergence threshold (Q8.16), reset 0x010000 in the DFE build and
-       0x004C00 in the THP build
+     - 010000 / 004C00
+     - divergence threshold (Q8.16)
    * - 0x046
      - DIV_COUNT
      - 19:0
@@ -2563,9 +2564,8 @@ ignore writes.
      - 23:0
      - THRESH
      - RW
-     - see text
-     - lock needs ``MSE_p`` below this on every selected pair (Q8.16),
-       reset 0x008000 in the DFE build and 0x004C00 in the THP build
+     - 008000 / 004C00
+     - lock needs ``MSE_p`` below this on every selected pair (Q8.16)
    * - 0x058
      - CAPTURE_CFG
      - 8:0
