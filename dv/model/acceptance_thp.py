@@ -184,7 +184,7 @@ def prepare(cable, rate, symbols):
 def first_pass(cable, rate, symbols):
     """The start-up through the model into EXCHANGE, for the set the partner loads."""
     started = time.monotonic()
-    settings = reset_settings()
+    settings = reset_settings(thp=True)
     model, beats, partner = prepare(cable, rate, symbols)
     starts = phase_starts(FULL, settings, EXCHANGE_LEN)
     stop = starts["exchange"] + EXCHANGE_WRITES_AT
@@ -196,7 +196,7 @@ def first_pass(cable, rate, symbols):
 
 def model_job(cable, rate, symbols, ours, prefix):
     started = time.monotonic()
-    settings = reset_settings()
+    settings = reset_settings(thp=True)
     model, beats, partner = prepare(cable, rate, symbols)
     x, txsym, _, sent, starts = line_signals(model, symbols, FULL, settings, partner, ours)
     if not np.array_equal(x[:len(prefix)], prefix):
@@ -225,7 +225,7 @@ def run_twin(cable, rate, symbols, ours, stop=None):
     follows when every check passes, to beat stop or to the end."""
     from .float_thp import ThpTwin
 
-    settings = reset_settings()
+    settings = reset_settings(thp=True)
     model, beats, partner = prepare(cable, rate, symbols)
     x, _, line_codes, sent, _ = line_signals(model, symbols, FULL, settings, partner, ours)
     stop = stop or symbols
@@ -239,7 +239,7 @@ def run_twin(cable, rate, symbols, ours, stop=None):
 def twin_first_pass(cable, rate, symbols):
     """The twin's own training feedback set, rounded to the codes the partner loads."""
     started = time.monotonic()
-    starts = phase_starts(FULL, reset_settings(), EXCHANGE_LEN)
+    starts = phase_starts(FULL, reset_settings(thp=True), EXCHANGE_LEN)
     zero = np.zeros((PAIRS, THP_TAPS), dtype=np.int64)
     twin = run_twin(cable, rate, symbols, zero, starts["exchange"] + EXCHANGE_WRITES_AT)[0]
     limit = 1 << (sec("COEF_W") - 1)
@@ -254,7 +254,7 @@ def twin_job(cable, rate, symbols, ours):
 
     started = time.monotonic()
     twin, error, model, beats, sent, states, gears, init_entries = run_twin(cable, rate, symbols, ours)
-    settings = reset_settings()
+    settings = reset_settings(thp=True)
     track = track_symbol(states, beats)
     cancel_symbols = canceller_symbols(settings, schedule_function(states, gears), beats)
     coefficients = twin.coefficients

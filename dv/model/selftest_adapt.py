@@ -663,6 +663,22 @@ def timing_loop_case(out):
     lost, _ = loop.end_of_cycle(True, False, 0, 256, None)
     expect(not loop.lock and lost, "a closed eye in TRACK must drop lock with lock_lost two cycles on")
 
+    # Q low drops lock with lock_lost but keeps the count, so lock returns with Q
+    loop = TimingLoop()
+    for _ in range(4097):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    expect(loop.lock, "no lock after the wait")
+    lost, _ = loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, quiet=False)
+    expect(not loop.lock and lost and loop.count == 4096, "an MSE above LOCK_MSE must drop lock alone")
+    lost, _ = loop.end_of_cycle(True, False, 0, 256, None, quiet=False)
+    expect(not loop.lock and not lost, "lock_lost must be one cycle")
+    loop.end_of_cycle(True, False, 0, 256, None)
+    expect(loop.lock, "lock must return in the cycle after Q returns")
+    loop = TimingLoop()
+    for _ in range(4097):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, quiet=False)
+    expect(not loop.lock and loop.count == 4096, "lock taken with Q low")
+
     # EQUALIZE holds the phase for 4096 open eyes in a row while S and C count,
     # and the next open eye moves it and claims lock in the same cycle
     loop = TimingLoop()
@@ -682,8 +698,18 @@ def timing_loop_case(out):
            "the first decision after the settling must move the phase, settle the loop and find lock")
     loop.end_of_cycle(False, False, 0, 256, None)
     expect(not loop.settled and loop.open_count == 0, "a stop of the loop must clear the settling")
-    print("timing loop: detector example, filter steps, wrap, lock, settling and the eye term agree with the hand "
-          "figures", file=out)
+
+    # a slave whose EQUALIZE ended in a restart moves half a symbol, wrapping; a master loads MASTER_CODE
+    loop = TimingLoop()
+    loop.accumulator = (100 << 17) + 5
+    loop.end_of_cycle(False, False, 0, 256, None, failed_equalize=True)
+    expect(loop.accumulator == (36 << 17) + 5 and loop.code == 36, f"half-symbol move gives {loop.accumulator:#x}")
+    loop.end_of_cycle(False, False, 0, 256, None)
+    expect(loop.code == 36, "the phase moved without a failed EQUALIZE")
+    loop.end_of_cycle(False, True, 9, 256, None, failed_equalize=True)
+    expect(loop.code == 9, "a master moved off MASTER_CODE")
+    print("timing loop: detector example, filter steps, wrap, lock, settling, the eye "
+          "and MSE terms and the half-symbol move agree with the hand figures", file=out)
 
 
 def timing_records(trace, build, first, last):

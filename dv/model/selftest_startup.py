@@ -72,13 +72,13 @@ class Settings:
         return replace(self, **changes)
 
 
-def reset_settings():
-    """The values the register file comes out of reset with."""
+def reset_settings(thp=False):
+    """The values the register file of a build comes out of reset with."""
     from . import regs
 
     return Settings(regs.CANCEL_LEN_RESET, regs.EQUALIZE_LEN_RESET, tuple(regs.GEAR_LEN_RESET),
                     {name: tuple(tuple(row) for row in rows) for name, rows in regs.STEP_TABLE_RESET.items()},
-                    regs.CANCEL_CHECK_RESET, regs.MSE_EQ_THRESH_RESET, regs.MSE_DIV_THRESH_RESET)
+                    regs.CANCEL_CHECK_RESET, regs.MSE_EQ_THRESH_RESET, regs.MSE_DIV_THRESH_RESET[1 if thp else 0])
 
 
 def reset_lengths():
