@@ -502,6 +502,14 @@ task automatic run_thp_test(string name, output bit found);
     name == "top_thp_clip_adapt": test_clip_adapt(name, 400);
     name == "top_thp_clip_swap": test_clip_swap(name, 400);
     name == "top_thp_bad_set_retrain": test_bad_set_retrain(name);
+    name == "top_thp_track_long_400": test_track_long(name, 400);
+    name == "top_thp_track_long_200": test_track_long(name, 200);
+    name == "top_thp_track_lock_loss": begin
+      int step_codes = 0, ppm = -2500;
+      void'($value$plusargs("step=%d", step_codes));
+      void'($value$plusargs("ppm=%d", ppm));
+      test_track_lock_loss(name, step_codes, ppm);
+    end
     name == "top_thp_counters": test_counters(name);
     name == "top_thp_irq_overflow": test_irq_overflow(name);
     default: found = 1'b0;

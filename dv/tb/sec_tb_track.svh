@@ -358,9 +358,7 @@ task automatic test_track_fast(string name, int ppm, int rate);
   max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + FAST_BEATS);
   track_from_set(-ppm, rate);
   phase_watch_start();
-  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
-  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
-  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
+  divergence_reset_values();
   start = u_sample_source.beats;
   do begin
     wait_beats(LOCK_POLL);
@@ -392,10 +390,11 @@ task automatic test_track_fast(string name, int ppm, int rate);
   test_end(name);
 endtask
 
-// The worst operating line, the long cable at 400 MBd, runs near 0.26 level
-// squared in TRACK. Its slave must lock and stay in TRACK for twice the reset
-// lock limit with every divergence check at its reset value. Its decisions
-// are not judged, because the long cable's loaded set makes symbol errors.
+// The long cable is the worst operating line, near 0.26 level squared in
+// TRACK at 400 MBd. Its slave must lock and stay in TRACK for twice the reset
+// lock limit with every divergence check at the build's reset value, at
+// 100 ppm. Its decisions are not judged, because the long cable's loaded set
+// makes symbol errors.
 task automatic test_track_long(string name, int rate);
   longint unsigned start;
   int lock_beats = -1, drops = 0;
@@ -404,9 +403,7 @@ task automatic test_track_long(string name, int rate);
   test_begin({name, ".trace"});
   max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + 2 * `SEC_LOCK_LIMIT_RESET + STEP_SPAN);
   track_from_set(100, rate, "long");
-  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
-  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
-  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
+  divergence_reset_values();
   phase_guard(name);
   start = u_sample_source.beats;
   while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + 2 * `SEC_LOCK_LIMIT_RESET) begin
@@ -418,12 +415,105 @@ task automatic test_track_long(string name, int rate);
   end
   $display("long cable at %0d MBd: lock read %0d beats in, %0d drops", rate, lock_beats, drops);
   phase_report("long cable");
+  for (int p = 0; p < PAIRS; p++) begin
+    mm_read(`SEC_REG_MSE0 + p, irq_status);
+    $display("long cable at %0d MBd: MSE_%0d %0.4f", rate, p, real'(irq_status) / 65536.0);
+  end
+  if (u_sample_source.beats < start + 2 * `SEC_LOCK_LIMIT_RESET)
+    fail($sformatf("TRACK left %0d beats in, train_state %s", u_sample_source.beats - start,
+                   state_name(train_state)));
   if (lock_beats < 0 || lock_beats > `SEC_TIMING_LOCK_WAIT + STEP_SPAN)
     fail($sformatf("lock read %0d beats in, expected within %0d", lock_beats,
                    `SEC_TIMING_LOCK_WAIT + STEP_SPAN));
   mm_read(`SEC_REG_IRQ_STATUS, irq_status);
   if (irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("DIVERGE set on the long cable (IRQ_STATUS %h)", irq_status));
   adapt_finish("live window on the long cable");
+  test_end(name);
+endtask
+
+// Divergence checks back at the build's reset values
+task automatic divergence_reset_values();
+  mm_write(`SEC_REG_MSE_DIV, mse_div_reset());
+  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
+  mm_write(`SEC_REG_LOCK_LIMIT, `SEC_LOCK_LIMIT_RESET);
+endtask
+
+// A slave that loses its line in TRACK. From the loaded set the loop locks,
+// then the line moves away, by a step of the far end's phase or an offset
+// faster than any loop follows. STATUS.LOCK must fall with LOCK_LOST within
+// LOSS_WAIT beats and not return, and TRACK must end with DIVERGE, by the
+// lock count or the MSE count at their reset values. AUTO_RETRAIN is set,
+// so the slave trains again through every phase and back to TRACK, with the
+// far end back on our frequency as a partner that retrains with us would be.
+// The MSE count may end TRACK before the lock count, hence the bound of
+// LOCK_LIMIT from the loss.
+localparam int LOSS_WAIT = 4096;
+
+task automatic test_track_lock_loss(string name, int step_codes, int ppm);
+  longint unsigned loss_beat, end_beat;
+  int first_visit, lock_beats;
+  bit locked, lost, relocked = 1'b0;
+  logic [31:0] irq_status;
+  logic [`SEC_STATE_W-1:0] order[$];
+  test_begin({name, ".trace"});
+  max_cycles = 2 * (3 * STARTUP_BEATS + TRACK_SETTLE + `SEC_LOCK_LIMIT_RESET + LOSS_WAIT);
+  track_from_set(0);
+  lock_hold(TRACK_SETTLE, TRACK_SETTLE, "before the loss", lock_beats);
+  divergence_reset_values();
+  retrain_ctrl(1'b1);
+  irq_clear_all();
+  first_visit = state_visits.size() - 1;
+
+  loss_beat = u_sample_source.beats;
+  if (step_codes != 0) u_interp.phase_step(step_codes);
+  u_interp.offset_ppm = ppm;
+  do begin
+    wait_beats(LOCK_POLL / 4);
+    lock_read(locked, lost);
+  end while (locked && u_sample_source.beats < loss_beat + LOSS_WAIT);
+  $display("STATUS.LOCK read %b %0d beats after the loss, LOCK_LOST %b", locked, u_sample_source.beats - loss_beat,
+           lost);
+  if (locked) fail($sformatf("STATUS.LOCK still 1 %0d beats after the loss", LOSS_WAIT));
+  else if (!lost) fail("STATUS.LOCK fell without IRQ_STATUS.LOCK_LOST");
+
+  while (train_state === `SEC_ST_TRACK &&
+         u_sample_source.beats < loss_beat + `SEC_LOCK_LIMIT_RESET + LOSS_WAIT) begin
+    wait_beats(LOCK_POLL);
+    lock_read(locked, lost);
+    if (locked && train_state === `SEC_ST_TRACK && !relocked) begin
+      fail($sformatf("STATUS.LOCK read 1 again %0d beats after the loss", u_sample_source.beats - loss_beat));
+      relocked = 1'b1;
+    end
+  end
+  end_beat = u_sample_source.beats;
+  u_interp.offset_ppm = 0;
+  phase_report("after the loss");
+  $display("TRACK left %0d beats after the loss, train_state %s", end_beat - loss_beat, state_name(train_state));
+  if (train_state === `SEC_ST_TRACK)
+    fail($sformatf("still in TRACK %0d beats after the loss", end_beat - loss_beat));
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (!irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("TRACK left without DIVERGE (IRQ_STATUS %h)", irq_status));
+  if (irq_status[`SEC_IRQ_TRAIN_FAIL]) fail($sformatf("TRAIN_FAIL set (IRQ_STATUS %h)", irq_status));
+  if (retrain_cycles.size() != 1)
+    fail($sformatf("retrain_req high in %0d cycles, expected 1", retrain_cycles.size()));
+
+  // The partner restarts with us and precodes again only with our new set
+  if (THP != 0) begin
+    u_far.precode = 1'b0;
+    wait_state(`SEC_ST_EXCHANGE, STARTUP_BEATS);
+    exchange_as_software(line_cable, line_rate);
+  end
+  wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
+  $display("retrained to TRACK %0d beats after the loss", u_sample_source.beats - loss_beat);
+  order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_QUIET, `SEC_ST_CANCEL, `SEC_ST_EQUALIZE, `SEC_ST_TRACK};
+  if (THP != 0) order.insert(5, `SEC_ST_EXCHANGE);
+  wait_beats(FLUSH);
+  states_expect(order, first_visit, "loss of lock");
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (!irq_status[`SEC_IRQ_TRAIN_DONE]) fail($sformatf("TRAIN_DONE not set after the retrain (IRQ_STATUS %h)",
+                                                        irq_status));
+  stream_stop();
+  check_counts();
   test_end(name);
 endtask
 
@@ -447,6 +537,13 @@ task automatic run_track_test(string name, output bit found);
     name == "top_track_fast_5000_200": test_track_fast(name, 5000, 200);
     name == "top_track_drift_long": test_track_drift_long(name, 8, 8192);
     name == "top_track_long_400": test_track_long(name, 400);
+    name == "top_track_long_200": test_track_long(name, 200);
+    name == "top_track_lock_loss": begin
+      int step_codes = 0, ppm = -2500;
+      void'($value$plusargs("step=%d", step_codes));
+      void'($value$plusargs("ppm=%d", ppm));
+      test_track_lock_loss(name, step_codes, ppm);
+    end
     default: found = 1'b0;
   endcase
 endtask
