@@ -618,8 +618,7 @@ Lags 2 and 3 stay level tables on u, and lags 4 to 17 take o::
 
 Each product on o is rounded back to the 14 fraction bits of the slicer,
 which is exact for ``32 * u``, and fits 26 bits (Q12.14). The tail of lags
-5 to 17 fits 30 bits (Q16.14) as before. The timing detector weighs with o
-as well (see `Phase detector`_).
+5 to 17 fits 30 bits (Q16.14) as before. The timing detector keeps u.
 
 The short lags can stay on u because ``u_q(n - l)`` differs from
 ``w_q(n - l)`` only by the partner's feedback ``sum_k Q_q[k-1] * w_q(n - l - k)``,
@@ -1470,7 +1469,7 @@ Unfolded decisions (THP build)
 
 In the THP build the modulo slicer folds its decision into the PAM16 range
 for ``m_decision``, but FEXT (tables, chains and regressors) and the timing
-detector build on the unfolded decision ``u = a + 32 * k``, where k is the modulo
+detector use the unfolded decision ``u = a + 32 * k``, where k is the modulo
 count that brings z into the range -16 to 16. k saturates at -2 and 2, so
 ``u`` fits 8 bits and a short-lag term is a table product ``X * a`` plus
 ``X * 32 * k``. FEXT is linear in the line signal, which is the unfolded
@@ -1499,39 +1498,24 @@ Phase detector
 The detector takes every ``m_decision`` beat in every state. For decision n
 of pair p, ``s_p(n)`` is the soft value on ``m_decision`` as an integer
 (Q8.8), ``a_p(n) = 2 * index - 15`` is the level of its decision index, and
-``c_p(n)`` is the detector's weight, with F fraction bits. In the DFE build c
-is the decision â, which equals a, and F is 0. In the THP build c is the
-FEXT operand ``o_p(n)`` of `FEXT on the rebuilt partner sequence (THP
-build)`_ (Q7.5, so F is 5), which is the rebuilt partner symbol ``w_p(n)``
-of that section for a TRACK decision and ``32 * u_p(n)`` for any other::
+``w_p(n)`` is the decision on ``dec_level``. In the DFE build w is â, which
+equals a. In the THP build the detector uses the unfolded decision u in place
+of â::
 
     d_p(n) = s_p(n) - 256 * a_p(n)                          (17 bits)
-    y(n)   = sum over the pairs set in TIMING_CFG.PAIRS of
-             d_p(n) * c_p(n - 1) - d_p(n - 1) * c_p(n)
-    z(n)   = y(n) >>> F
+    z_p(n) = d_p(n) * w_p(n - 1) - d_p(n - 1) * w_p(n)
+    z(n)   = sum of z_p(n) over the pairs set in TIMING_CFG.PAIRS
 
-Decision n - 1 is the one on the previous ``m_decision`` beat. The sum y is
-exact (24 bits in the DFE build, 31 bits in the THP build), and z is its
-floor, with 24 bits in the DFE build and 26 bits in the THP build, in units
-of 2^-8 level squared. In the DFE build z is the usual
+Decision n - 1 is the one on the previous ``m_decision`` beat. Every step is
+exact, and z has 24 bits in the DFE build and 26 bits in the THP build, in
+units of 2^-8 level squared. In the DFE build z is the usual
 ``s(n) * â(n - 1) - s(n - 1) * â(n)``, because the terms
-``256 * a(n) * a(n - 1)`` cancel. Outside TRACK the THP build's z is exact
-and equals the same form taken on the unfolded soft value
-``s + 256 * (u - a)``, so the fold costs the detector nothing there.
+``256 * a(n) * a(n - 1)`` cancel. In the THP build it equals the same form
+taken on the unfolded soft value ``s + 256 * (u - a)``, so the fold costs the
+detector nothing.
 
-In TRACK the THP build weighs with the partner's precoded symbol rather than
-u, because u is not white. It is the partner's white precoded sequence v
-filtered by ``1 + B``, and a detector weighted with it adds
-``B[0] * (e_2 - e_0)`` and the like to the usual ``e_1 - e_-1`` (e_k is the
-change of the equalized response at lag k). The main-tap term ``-e_0`` grows
-with the square of the phase error and has the same sign either way, so on
-a cable with a large ``B[0]`` it outweighs the usual term a few tens of codes
-from the optimum and gives the loop a false balance there. Weighted with the
-rebuilt v, the detector sees only ``e_1 - e_-1``, as in the DFE build. The
-floor costs at most one unit of z per decision, a bias of about 0.001 code.
-
-For example, s(n) = 832 (3.25 levels) with a(n) = c(n) = 3 gives d(n) = 64,
-and with d(n - 1) = -128 and c(n - 1) = -5 the pair adds
+For example, s(n) = 832 (3.25 levels) with a(n) = w(n) = 3 gives d(n) = 64,
+and with d(n - 1) = -128 and w(n - 1) = -5 the pair adds
 64 * (-5) - (-128) * 3 = 64 to z.
 
 A sample taken late makes z negative on average, and the loop then lowers the
