@@ -91,6 +91,7 @@ module sec_csr_regs #(
     output wire [            `SEC_PHASE_W-1:0] cfg_phase_master,
     output wire [                        15:0] cfg_lock_window,
     output wire [                        19:0] cfg_lock_limit,
+    output wire [                        23:0] cfg_lock_mse,
     output wire [                         8:0] cfg_capture_first,
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
@@ -137,7 +138,8 @@ module sec_csr_regs #(
   localparam SLOT_GEAR_LEN_1 = 26;
   localparam SLOT_GEAR_LEN_2 = 27;
   localparam SLOT_LOCK_LIMIT = 28;
-  localparam SLOT_STEP0 = 29;
+  localparam SLOT_LOCK_MSE = 29;
+  localparam SLOT_STEP0 = 30;
   localparam SLOTS = SLOT_STEP0 + STEPS;
   localparam SLOT_W = 6;
   localparam [SLOT_W-1:0] NO_SLOT = {SLOT_W{1'b1}};
@@ -169,6 +171,7 @@ module sec_csr_regs #(
         `SEC_REG_PHASE_CFG:    slot_of = SLOT_PHASE_CFG;
         `SEC_REG_LOCK_CFG:     slot_of = SLOT_LOCK_CFG;
         `SEC_REG_LOCK_LIMIT:   slot_of = SLOT_LOCK_LIMIT;
+        `SEC_REG_LOCK_MSE:     slot_of = SLOT_LOCK_MSE;
         `SEC_REG_CAPTURE_CFG:  slot_of = SLOT_CAPTURE_CFG;
         default: begin
           if (index[7:2] == ADDR_TRIM0[7:2]) slot_of = SLOT_TRIM0 + {4'd0, index[1:0]};
@@ -232,9 +235,12 @@ module sec_csr_regs #(
       if (number == SLOT_GEAR_LEN_2) slot_reset = `SEC_GEAR_LEN_2_RESET;
       if (number == SLOT_CANCEL_CHECK) slot_reset = `SEC_CANCEL_CHECK_RESET;
       if (number == SLOT_MSE_EQ) slot_reset = `SEC_MSE_EQ_RESET;
-      if (number == SLOT_MSE_DIV) slot_reset = `SEC_MSE_DIV_RESET;
+      if (number == SLOT_MSE_DIV)
+        slot_reset = (THP != 0) ? `SEC_MSE_DIV_THP_RESET : `SEC_MSE_DIV_RESET;
       if (number == SLOT_DIV_COUNT) slot_reset = `SEC_DIV_COUNT_RESET;
       if (number == SLOT_LOCK_LIMIT) slot_reset = `SEC_LOCK_LIMIT_RESET;
+      if (number == SLOT_LOCK_MSE)
+        slot_reset = (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
       if (number == SLOT_MSE_CFG) slot_reset = `SEC_MSE_CFG_RESET;
       if (number == SLOT_FFE_HOLD) slot_reset = 32'hC000_0000;
       if (number == SLOT_FFE_INIT) slot_reset = `SEC_FFE_INIT_RESET;
@@ -260,7 +266,8 @@ module sec_csr_regs #(
           number == SLOT_LOCK_LIMIT)
         slot_mask = 32'h000F_FFFF;
       if (number == SLOT_CANCEL_CHECK) slot_mask = 32'h0000_001F;
-      if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV) slot_mask = 32'h00FF_FFFF;
+      if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV || number == SLOT_LOCK_MSE)
+        slot_mask = 32'h00FF_FFFF;
       if (number == SLOT_MSE_CFG) slot_mask = 32'h0000_000F;
       if (number == SLOT_FFE_HOLD) slot_mask = 32'hC003_FFFF;
       if (number == SLOT_FFE_INIT) slot_mask = 32'h0003_FFFF;
@@ -503,6 +510,7 @@ module sec_csr_regs #(
   assign cfg_phase_master = rw_reg[SLOT_PHASE_CFG][`SEC_PHASE_W-1:0];
   assign cfg_lock_window = rw_reg[SLOT_LOCK_CFG][15:0];
   assign cfg_lock_limit = rw_reg[SLOT_LOCK_LIMIT][19:0];
+  assign cfg_lock_mse = rw_reg[SLOT_LOCK_MSE][23:0];
   assign cfg_capture_first = rw_reg[SLOT_CAPTURE_CFG][8:0];
   assign cfg_capture_count = rw_reg[SLOT_CAPTURE_CFG][24:16];
   assign cfg_capture_pair = rw_reg[SLOT_CAPTURE_CFG][29:28];

@@ -8,7 +8,9 @@
 // for the lock wait. Lock needs a leaky average of the
 // detector that stayed inside LOCK_CFG.WINDOW, with the eye open, for the
 // whole wait and an integral term below the frequency limit, so a loop whose
-// phase keeps turning cannot claim it.
+// phase keeps turning cannot claim it. Lock also needs every selected pair's
+// MSE below LOCK_MSE, and a slave whose EQUALIZE ends in a restart moves its
+// phase by half a symbol.
 
 `include "sec_defs.vh"
 
@@ -24,8 +26,10 @@ module sec_timing #(
     input wire [ `SEC_TIMING_SHIFT_W-1:0] cfg_ki_shift,
     input wire [        `SEC_PHASE_W-1:0] cfg_phase_master,
     input wire [`SEC_TIMING_WINDOW_W-1:0] cfg_lock_window,
+    input wire [           `SEC_MSE_W-1:0] cfg_lock_mse,
     input wire                            cfg_hold_live,
     input wire [        `SEC_STATE_W-1:0] train_state,
+    input wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
 
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
     input wire                                                              slc_valid,
@@ -56,6 +60,7 @@ module sec_timing #(
   localparam LEAK = `SEC_TIMING_LOCK_LEAK;
   localparam AVG_W = Z_W + LEAK;
   localparam WINDOW_W = `SEC_TIMING_WINDOW_W;
+  localparam MSE_W = `SEC_MSE_W;
   localparam COUNT_W = 13;
   localparam [COUNT_W-1:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
   localparam signed [ACC_W-1:0] FREQ_LIMIT = `SEC_TIMING_LOCK_FREQ;
@@ -67,6 +72,10 @@ module sec_timing #(
   localparam [`SEC_STATE_W-1:0] ST_EQUALIZE = `SEC_ST_EQUALIZE;
   localparam [`SEC_STATE_W-1:0] ST_TRACK = `SEC_ST_TRACK;
   localparam [`SEC_STATE_W-1:0] ST_EXCHANGE = `SEC_ST_EXCHANGE;
+  localparam [`SEC_STATE_W-1:0] ST_IDLE = `SEC_ST_IDLE;
+  localparam [`SEC_STATE_W-1:0] ST_INIT = `SEC_ST_INIT;
+  // Half a symbol in the accumulator
+  localparam [ACC_W-1:0] HALF_SYMBOL = {1'b1, {(ACC_W - 1) {1'b0}}};
 
   // round(value * 2^(GAIN - shift)) mod 2^ACC_W, rounding half up. The bit
   // just below the kept part is bit shift of the value doubled, which is zero
@@ -213,6 +222,11 @@ module sec_timing #(
   end
 
   // Only EQUALIZE checks the eye
+  // A slave whose EQUALIZE ends in a restart, whether its check failed or its
+  // eye never opened, tries again half a symbol away, because the worst start
+  // phase would otherwise close the eye on every attempt.
+  wire restart_shift = equalize_hist_reg[0] && (train_state == ST_INIT || train_state == ST_IDLE);
+
   wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
   wire judge = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
   wire closed = loop_valid_reg && run && !eye_open;
@@ -254,6 +268,7 @@ module sec_timing #(
       integrator_next = integrator_over ? integrator_limit : integrator_sum[INT_W-1:0];
       ovf_next = integrator_over;
     end
+    if (restart_shift) phase_next = phase_reg + HALF_SYMBOL;
     if (cfg_master) phase_next = {cfg_phase_master, {FRAC_W{1'b0}}};
   end
 
@@ -298,7 +313,19 @@ module sec_timing #(
     end
   end
 
-  wire lock_next = run && waited && in_window && steady;
+  // Error small on every selected pair. The folded error of a lost THP loop
+  // stays within a level, so neither the eye nor the detector sees it.
+  reg mse_small;
+  integer mse_pair;
+
+  always @* begin
+    mse_small = 1'b1;
+    for (mse_pair = 0; mse_pair < PAIRS; mse_pair = mse_pair + 1) begin
+      if (cfg_timing_pairs[mse_pair] && mse[mse_pair*MSE_W+:MSE_W] >= cfg_lock_mse) mse_small = 1'b0;
+    end
+  end
+
+  wire lock_next = run && waited && in_window && steady && mse_small;
 
   // Loop has taken a decision, or could have, since it last started. The
   // first precursor hold follows this. Lock counts only open eyes, so it can

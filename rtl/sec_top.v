@@ -111,6 +111,7 @@ module sec_top #(
   wire [`SEC_PHASE_W-1:0] cfg_phase_master;
   wire [15:0] cfg_lock_window;
   wire [19:0] cfg_lock_limit;
+  wire [23:0] cfg_lock_mse;
   wire [8:0] cfg_capture_first;
   wire [8:0] cfg_capture_count;
   wire [1:0] cfg_capture_pair;
@@ -324,6 +325,7 @@ module sec_top #(
       .cfg_phase_master       (cfg_phase_master),
       .cfg_lock_window        (cfg_lock_window),
       .cfg_lock_limit         (cfg_lock_limit),
+      .cfg_lock_mse           (cfg_lock_mse),
       .cfg_capture_first      (cfg_capture_first),
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
@@ -783,8 +785,10 @@ module sec_top #(
       .cfg_ki_shift    (cfg_ki_shift),
       .cfg_phase_master(cfg_phase_master),
       .cfg_lock_window (cfg_lock_window),
+      .cfg_lock_mse    (cfg_lock_mse),
       .cfg_hold_live   (timing_hold_live),
       .train_state     (train_state),
+      .mse             (mse),
       .dec_level       (dec_level),
       .slc_valid       (m_decision_valid),
       .slc_decision    (m_decision_data),

@@ -200,7 +200,13 @@ def check_registers(check, registers):
             low, mask = bit_mask(field["bits"])
             check.equal(f"SEC_{key}_{field['name']}_SHIFT", low, source)
             check.equal(f"SEC_{key}_{field['name']}_MASK", mask, source)
-            if re.fullmatch(r"[0-9A-Fa-f]+", field["reset"]):
+            # a / b: the DFE build's reset, then the THP build's
+            builds = re.fullmatch(r"([0-9A-Fa-f]+) / ([0-9A-Fa-f]+)", field["reset"])
+            if builds:
+                reset |= (int(builds.group(1), 16) << low) & mask
+                thp_reset = (int(builds.group(2), 16) << low) & mask
+                check.equal(f"SEC_{key}_THP_RESET", thp_reset, source)
+            elif re.fullmatch(r"[0-9A-Fa-f]+", field["reset"]):
                 reset |= (int(field["reset"], 16) << low) & mask
             else:
                 resettable = False

@@ -13,7 +13,7 @@ from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, s
 from .timing import eye_open, TimingLoop, detector
 from .regs import REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, EXCHANGE, IDLE, INIT, LOOP_STATES, MSE_STATES,
-                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer)
+                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer, mse_code)
 
 GUARD = sec("GUARD_W")
 LIVE_W = sec("LIVE_W")
@@ -576,10 +576,15 @@ class SegmentEngine:
                 if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre]:
                     z = None
                     open_eye = False
+        # Q: every pair selected in this cycle below LOCK_MSE
+        threshold = controls.field(sec("REG_LOCK_MSE"), 0, 24)
+        selected = controls.field(sec("REG_TIMING_CFG"), 0, 4)
+        small_error = all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
+        restart = self.seq.state in (INIT, IDLE) and self.state_before == EQUALIZE
         lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
-            present, open_eye, self.seq.state == EQUALIZE and self._hold_live())
+            present, open_eye, self.seq.state == EQUALIZE and self._hold_live(), small_error, restart)
         # settled(t + 1), which the first precursor hold follows
         if self.timing.settled != self.loop_settled:
             self.loop_settled = self.timing.settled

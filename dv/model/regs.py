@@ -21,7 +21,10 @@ GEAR_LEN_RESET = (0x00800, 0x00400, 0x02000)
 CANCEL_CHECK_RESET = 0x05
 MSE_EQ_THRESH_RESET = 0x00C000
 MSE_DIV_THRESH_RESET = 0x010000
+MSE_DIV_THRESH_THP_RESET = 0x004C00
 LOCK_LIMIT_RESET = 0x08000
+LOCK_MSE_RESET = 0x008000
+LOCK_MSE_THP_RESET = 0x004C00
 MSE_LEAK_RESET = 0xA
 FFE_HOLD_RESET = 0
 FFE_INIT_RESET = 0x01400
@@ -130,7 +133,8 @@ def _fields(build):
         ("GEAR_LEN_0", GEAR_LEN_ADDRESSES[0], "LEN", 19, 0, "RW", GEAR_LEN_RESET[0]),
         ("CANCEL_CHECK", sec("REG_CANCEL_CHECK"), "SHIFT", 4, 0, "RW", CANCEL_CHECK_RESET),
         ("MSE_EQ_THRESH", sec("REG_MSE_EQ"), "THRESH", 23, 0, "RW", MSE_EQ_THRESH_RESET),
-        ("MSE_DIV_THRESH", sec("REG_MSE_DIV"), "THRESH", 23, 0, "RW", MSE_DIV_THRESH_RESET),
+        ("MSE_DIV_THRESH", sec("REG_MSE_DIV"), "THRESH", 23, 0, "RW",
+         MSE_DIV_THRESH_THP_RESET if build.thp else MSE_DIV_THRESH_RESET),
         ("DIV_COUNT", sec("REG_DIV_COUNT"), "COUNT", 19, 0, "RW", 0x01000),
         ("MSE_CFG", sec("REG_MSE_CFG"), "LEAK", 3, 0, "RW", MSE_LEAK_RESET),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_HOLD_RESET),
@@ -147,6 +151,7 @@ def _fields(build):
         ("LOCK_CFG", sec("REG_LOCK_CFG"), "WINDOW", 15, 0, "RW", 0x0100),
         ("PHASE", sec("REG_PHASE"), "CODE", sec("PHASE_W") - 1, 0, "RO", 0),
         ("LOCK_LIMIT", sec("REG_LOCK_LIMIT"), "LEN", 19, 0, "RW", LOCK_LIMIT_RESET),
+        ("LOCK_MSE", sec("REG_LOCK_MSE"), "THRESH", 23, 0, "RW", LOCK_MSE_THP_RESET if build.thp else LOCK_MSE_RESET),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "FIRST", 8, 0, "RW", 0),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "COUNT", 24, 16, "RW", build.echo_taps),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),

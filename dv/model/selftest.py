@@ -535,6 +535,9 @@ def test_regs(out):
     fields = {}
     for item in regs.fields:
         fields.setdefault(item.address, []).append(item)
+    thp_fields = {}
+    for item in RegisterFile(Build(thp=1)).fields:
+        thp_fields.setdefault(item.address, []).append(item)
     rows = spec_register_table()
     expect(len(rows) > 60, f"only {len(rows)} register rows found in the specification")
     compared = 0
@@ -555,7 +558,13 @@ def test_regs(out):
                 expect(candidates, f"{name} {each} [{msb}:{lsb}] at {address:#x} missing from the model")
                 item = candidates[0]
                 expect(item.access == access, f"{name}.{each}: model access {item.access}, spec {access}")
-                if reset != "build" and "see" not in reset:
+                if " / " in reset:
+                    # DFE build / THP build
+                    dfe, thp = (int(text, 16) for text in reset.split(" / "))
+                    thp_item = [f for f in thp_fields.get(address, []) if f.lsb == lsb and f.msb == msb][0]
+                    expect(item.reset == dfe and thp_item.reset == thp,
+                           f"{name}.{each}: model resets {item.reset:x} / {thp_item.reset:x}, spec {reset}")
+                elif reset != "build" and "see" not in reset:
                     expect(item.reset == int(reset, 16),
                            f"{name}.{each}: model reset {item.reset:x}, spec {reset}")
                 compared += 1

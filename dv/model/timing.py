@@ -13,6 +13,7 @@ LOCK_WAIT = sec("TIMING_LOCK_WAIT")
 SOFT_ONE = 1 << sec("SOFT_FRAC")
 GATE = sec("TIMING_GATE")
 FREQ_LIMIT = sec("TIMING_LOCK_FREQ")
+HALF_SYMBOL = ACC_MOD // 2
 
 
 def scaled(value, shift):
@@ -74,21 +75,24 @@ class TimingLoop:
         return self.accumulator >> CODE_SHIFT
 
     def end_of_cycle(self, running, master, master_code, window, z=None, kp_shift=0, ki_shift=0, present=None,
-                     open_eye=True, equalize=False):
+                     open_eye=True, equalize=False, small_error=True, restart=False):
         """Returns (lock_lost in the next cycle, integrator saturated).
 
         present says a decision reached the filter in this cycle; z is None for one
         the loop does not judge, which clears the count all the same. With equalize
         (the state EQUALIZE while the first precursor hold waits for its live value)
         a judged decision moves the phase only once the loop has settled, or with
-        LOCK_WAIT open eyes in a row before it, but S and C see it either way."""
+        LOCK_WAIT open eyes in a row before it, but S and C see it either way.
+        small_error is Q, every selected pair's MSE below LOCK_MSE, and restart
+        marks a slave's cycle of INIT or IDLE right after EQUALIZE, which moves
+        the phase by half a symbol."""
         if present is None:
             present = z is not None
         limit = 2 * window if self.lock else window
         mean = self.average >> LOCK_LEAK
         inside = -limit < mean < limit
         steady = -FREQ_LIMIT < frequency(self.integral) < FREQ_LIMIT
-        lock = running and self.count == LOCK_WAIT and inside and steady
+        lock = running and self.count == LOCK_WAIT and inside and steady and small_error
         lost = self.lock and running and not lock
         saturated = False
         full = self.open_count == LOCK_WAIT
@@ -109,6 +113,8 @@ class TimingLoop:
             self.integrator = self.integral = self.average = self.count = 0
             if master:
                 self.accumulator = master_code << CODE_SHIFT
+            elif restart:
+                self.accumulator = (self.accumulator + HALF_SYMBOL) % ACC_MOD
         if not running:
             self.open_count = 0
         elif present:

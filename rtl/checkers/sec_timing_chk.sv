@@ -13,6 +13,8 @@ module sec_timing_chk #(
     input logic                                 judge,
     input logic                                 take,
     input logic                                 closed,
+    input logic                                 restart_shift,
+    input logic                                 mse_small,
     input logic                                 timing_settled,
     input logic [        `SEC_TIMING_INT_W-1:0] integrator,
     input logic [                      Z_W-1:0] loop_input,
@@ -56,10 +58,20 @@ module sec_timing_chk #(
   ));
 
   a_still_outside_loop :
-  assert property (@(posedge clk) disable iff (reset) !cfg_master && !run |=> $stable(phase_code));
+  assert property (@(posedge clk) disable iff (reset)
+      !cfg_master && !run && !restart_shift |=> $stable(phase_code));
 
   a_still_without_decision :
-  assert property (@(posedge clk) disable iff (reset) !cfg_master && !take |=> $stable(phase_code));
+  assert property (@(posedge clk) disable iff (reset)
+      !cfg_master && !take && !restart_shift |=> $stable(phase_code));
+
+  // A slave's EQUALIZE that ends in a restart moves the phase by half a symbol
+  a_restart_half_symbol :
+  assert property (@(posedge clk) disable iff (reset)
+      !cfg_master && restart_shift |=> phase_code == $past(phase_code) + 7'd64);
+
+  a_restart_outside_loop :
+  assert property (@(posedge clk) disable iff (reset) restart_shift |-> !run);
 
   a_cleared_outside_loop :
   assert property (@(posedge clk) disable iff (reset) !run |=> integrator == '0 && count == '0);
@@ -120,6 +132,9 @@ module sec_timing_chk #(
 
   a_lock_steady :
   assert property (@(posedge clk) disable iff (reset) !steady |=> !timing_lock);
+
+  a_lock_small_error :
+  assert property (@(posedge clk) disable iff (reset) !mse_small |=> !timing_lock);
 
   a_count_restarts :
   assert property (@(posedge clk) disable iff (reset) run && judge && !in_window |=> count == '0);
@@ -188,6 +203,8 @@ bind sec_timing sec_timing_chk #(
     .judge(judge),
     .take(take),
     .closed(closed),
+    .restart_shift(restart_shift),
+    .mse_small(mse_small),
     .timing_settled(timing_settled),
     .integrator(integrator_reg),
     .loop_input(loop_input_reg),
