@@ -11,6 +11,7 @@ module tb_timing;
 
   localparam PAIRS = `SEC_PAIRS;
   localparam LEVEL_W = (THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W;
+  localparam MSE_W = `SEC_MSE_W;
   localparam LAT = `SEC_LAT_CYCLES;
   localparam PRE = `SEC_FFE_PRE;
   localparam PHASES = 1 << `SEC_PHASE_W;
@@ -26,6 +27,8 @@ module tb_timing;
   reg  [                 4:0] cfg_ki_shift = 5'd16;
   reg  [    `SEC_PHASE_W-1:0] cfg_phase_master = '0;
   reg  [                15:0] cfg_lock_window = 16'h0100;
+  reg  [           MSE_W-1:0] cfg_lock_mse = (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
+  reg  [     PAIRS*MSE_W-1:0] mse = '0;
   // The first precursor hold waiting for the loop, fixed for a run (+hold_live)
   reg                         cfg_hold_live = 1'b0;
   reg  [    `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
@@ -50,8 +53,10 @@ module tb_timing;
       .cfg_ki_shift    (cfg_ki_shift),
       .cfg_phase_master(cfg_phase_master),
       .cfg_lock_window (cfg_lock_window),
+      .cfg_lock_mse    (cfg_lock_mse),
       .cfg_hold_live   (cfg_hold_live),
       .train_state     (train_state),
+      .mse             (mse),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
       .slc_decision    (slc_decision),
@@ -68,10 +73,10 @@ module tb_timing;
   string  truth;
 
   task automatic trace_cycle;
-    $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
+    $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
               reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift,
-              cfg_ki_shift, cfg_phase_master, cfg_lock_window, slc_decision, dec_level, phase_code,
-              timing_lock, lock_lost, ovf_timing, timing_settled, truth);
+              cfg_ki_shift, cfg_phase_master, cfg_lock_window, slc_decision, dec_level, cfg_lock_mse,
+              mse, phase_code, timing_lock, lock_lost, ovf_timing, timing_settled, truth);
   endtask
 
   // Replay of a generated case
@@ -79,7 +84,8 @@ module tb_timing;
     integer fd, got;
     string tag;
     reg [31:0] f_reset, f_valid, f_state, f_master, f_pairs, f_kp, f_ki, f_code, f_window;
-    reg [127:0] f_decision, f_level;
+    reg [31:0] f_lock_mse;
+    reg [127:0] f_decision, f_level, f_mse;
     fd = $fopen(case_file, "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file);
     truth = "-";
@@ -91,7 +97,7 @@ module tb_timing;
       if (tag != "C") $fatal(1, "unknown line '%s' at cycle %0d", tag, cycle);
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h",
           f_reset,
           f_valid,
           f_state,
@@ -102,9 +108,11 @@ module tb_timing;
           f_code,
           f_window,
           f_decision,
-          f_level
+          f_level,
+          f_lock_mse,
+          f_mse
       );
-      if (got != 11) $fatal(1, "bad stimulus at cycle %0d", cycle);
+      if (got != 13) $fatal(1, "bad stimulus at cycle %0d", cycle);
       reset            = f_reset[0];
       slc_valid        = f_valid[0];
       train_state      = f_state[`SEC_STATE_W-1:0];
@@ -116,6 +124,8 @@ module tb_timing;
       cfg_lock_window  = f_window[15:0];
       slc_decision     = f_decision[PAIRS*`SEC_DEC_W-1:0];
       dec_level        = f_level[PAIRS*LEVEL_W-1:0];
+      cfg_lock_mse     = f_lock_mse[MSE_W-1:0];
+      mse              = f_mse[PAIRS*MSE_W-1:0];
       #0.1;
       trace_cycle();
       cycle = cycle + 1;

@@ -22,6 +22,8 @@ module tb_timing_x;
   reg  [              4:0] cfg_ki_shift = 5'd12;
   reg  [ `SEC_PHASE_W-1:0] cfg_phase_master = 7'd77;
   reg  [             15:0] cfg_lock_window = 16'h0100;
+  reg  [  `SEC_MSE_W-1:0] cfg_lock_mse = `SEC_LOCK_MSE_RESET;
+  reg  [PAIRS*`SEC_MSE_W-1:0] mse = '0;
   reg                      cfg_hold_live = 1'b1;
   reg  [ `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
   reg  [PAIRS*LEVEL_W-1:0] dec_level;
@@ -43,8 +45,10 @@ module tb_timing_x;
       .cfg_ki_shift    (cfg_ki_shift),
       .cfg_phase_master(cfg_phase_master),
       .cfg_lock_window (cfg_lock_window),
+      .cfg_lock_mse    (cfg_lock_mse),
       .cfg_hold_live   (cfg_hold_live),
       .train_state     (train_state),
+      .mse             (mse),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
       .slc_decision    (slc_decision),

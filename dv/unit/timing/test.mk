@@ -7,8 +7,8 @@ TIMING_PY     := dv/unit/timing/timing_case.py dv/unit/timing/timing_check.py \
                  dv/unit/timing/timing_ref.py dv/model/params.py
 TIMING_RAND   := +verilator+rand+reset+2
 TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 modes_200 \
-                 integral_400 integral_200 restart_400 restart_200
-TIMING_THP    := unit_400 unit_200 sat_400
+                 integral_400 integral_200 restart_400 restart_200 mse_400 mse_200
+TIMING_THP    := unit_400 unit_200 sat_400 mse_400
 TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200 settle_400 settle_200
 TIMING_SPIN   := spin_400 spin_200 slip_400 spin_2500_400 spin_2500_200 spin_5000_400 \
                  spin_5000_200
@@ -70,6 +70,10 @@ $(eval $(call TIMING_TEST,integral_400,dfe,integral_400,86,0,--min taken=30000 -
 $(eval $(call TIMING_TEST,integral_200,dfe,integral_200,87,0,--min taken=15000 --min wrap=10))
 $(eval $(call TIMING_TEST,restart_400,dfe,restart_400,90,0,--min lock_rise=10 --min closed=20))
 $(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --min closed=10))
+# Lock held off by the MSE term, and the half-symbol move after EQUALIZE
+$(eval $(call TIMING_TEST,mse_400,dfe,mse_400,98,0,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
+$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3000 --min half_move=2))
+$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
 $(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))

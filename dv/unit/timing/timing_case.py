@@ -19,6 +19,7 @@ DEC_W = sec("DEC_W")
 SOFT_MAX = (1 << (sec("SOFT_W") - 1)) - 1
 SIGMA2 = 85.0
 D_MAX = SOFT_MAX + 1 + 15 * 256
+MSE_W = sec("MSE_W")
 
 
 class Bench:
@@ -31,7 +32,11 @@ class Bench:
         self.thp = thp
         self.level_w = level_width(thp)
         self.lines = []
-        self.cfg = dict(master=0, pairs=0xF, kp=8, ki=16, code=0, window=0x100)
+        self.cfg = dict(master=0, pairs=0xF, kp=8, ki=16, code=0, window=0x100,
+                        lock_mse=sec("LOCK_MSE_THP_RESET") if thp else sec("LOCK_MSE_RESET"))
+        # MSE_p of each pair as sec_train shows it
+        self.mse = [0] * PAIRS
+        self.mse_churn = 0.0
         self.state = IDLE
         self.reset = 0
         self.gap = 0.0
@@ -117,6 +122,8 @@ class Bench:
                 self.state = value
             elif name == "reset":
                 self.reset = value
+            elif name == "mse":
+                self.mse = list(value)
             else:
                 assert name in self.cfg, name
                 self.cfg[name] = value
@@ -126,6 +133,12 @@ class Bench:
             self.cfg["ki"] = self.rng.randrange(32)
         if self.churn and self.rng.random() < self.churn:
             self.cfg["pairs"] = self.rng.randrange(16)
+        if self.mse_churn and self.rng.random() < self.mse_churn:
+            # values around the threshold, and now and then the extremes
+            pair = self.rng.randrange(PAIRS)
+            limit = self.cfg["lock_mse"]
+            self.mse[pair] = self.rng.choice([limit - 1, limit, limit + 1, 0, (1 << MSE_W) - 1,
+                                              self.rng.randrange(2 * limit + 2)])
 
         if self.reset:
             valid = 0
@@ -148,10 +161,11 @@ class Bench:
             word = self.pack_word(beat) if beat else word
         if next_valid and self.decisions and self.decisions[0]:
             level = self.pack_level(self.decisions[0])
+        mse = sum(value << (MSE_W * p) for p, value in enumerate(self.mse))
         self.lines.append(
             f"C {self.reset:x} {out_valid:x} {self.state:x} {self.cfg['master']:x} "
             f"{self.cfg['pairs']:x} {self.cfg['kp']:x} {self.cfg['ki']:x} {self.cfg['code']:x} "
-            f"{self.cfg['window']:x} {word:x} {level:x}")
+            f"{self.cfg['window']:x} {word:x} {level:x} {self.cfg['lock_mse']:x} {mse:x}")
 
     def any_w(self):
         """A decision of the legal range, as dec_level may hold between beats."""
@@ -202,6 +216,9 @@ def case_unit(bench, rng, cycles):
         bench.set_bias(rng.uniform(-2000, 2000))
         bench.noise = rng.choice([0.05, 0.3, 1.0])
         bench.churn = rng.choice([0.0, 0.0, 0.3])
+        bench.mse_churn = rng.choice([0.0, 0.0, 0.01])
+        if not bench.mse_churn and rng.random() < 0.5:
+            bench.mse = [0] * PAIRS
         length = rng.choice([rng.randint(5, 100), rng.randint(100, 3000), rng.randint(5000, 12000)])
         state = rng.choice(LOOP_STATES + LOOP_STATES + OTHER_STATES)
         bench.run(length, state=state, master=int(rng.random() < 0.15),
@@ -329,13 +346,51 @@ def case_restart(bench, rng, cycles):
         bench.run(300 * per_beat, state=TRACK)
 
 
+def case_mse(bench, rng, cycles):
+    """Lock held off by an MSE at or above LOCK_MSE on a selected pair, and
+    left alone by one on a pair the detector does not use. Between rounds
+    EQUALIZE ends in INIT or IDLE, in slave and in master mode, and once in
+    a reset."""
+    per_beat = 2 if bench.rate else 1
+    bench.do_reset()
+    bench.source = bench.channel_decision
+    bench.noise = 0.05
+    bench.set_bias(0)
+    limit = bench.cfg["lock_mse"]
+    small = [limit - 1] * PAIRS
+    bench.run(200, state=IDLE, kp=20, ki=31, window=256)
+    while len(bench.lines) < cycles:
+        raised = rng.randrange(PAIRS)
+        high = list(small)
+        high[raised] = rng.choice([limit, limit + 1, (1 << MSE_W) - 1])
+        bench.pam2 = False
+        bench.run(6000 * per_beat, state=TRACK, master=0, pairs=0xF, mse=small)
+        bench.run(1500 * per_beat, mse=high)
+        bench.run(1500 * per_beat, mse=small)
+        bench.run(1500 * per_beat, mse=high, pairs=0xF & ~(1 << raised))
+        bench.run(100 * per_beat, mse=small, pairs=0xF)
+        bench.pam2 = True
+        bench.run(rng.randint(5, 400) * per_beat, state=EQUALIZE, master=int(rng.random() < 0.3))
+        ending = rng.choice([INIT, IDLE, INIT, IDLE, None])
+        if ending is None:
+            bench.run(rng.randint(1, 3), reset=1, state=IDLE)
+            bench.decisions = []
+            bench.sample_valid = [0] * (LAT + 1)
+            bench.beat = 0
+            bench.run(LAT + 12, reset=0)
+        else:
+            bench.run(rng.randint(1, 40) * per_beat, state=ending)
+            bench.run(rng.randint(1, 40) * per_beat, state=rng.choice(OTHER_STATES))
+
+
 CASES = {"unit": case_unit, "lock": case_lock, "sat": case_sat, "modes": case_modes,
-         "integral": case_integral, "restart": case_restart}
+         "integral": case_integral, "restart": case_restart, "mse": case_mse}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, help="unit, lock, sat, modes, integral or restart, then _400 or _200")
+    parser.add_argument("--case", required=True,
+                        help="unit, lock, sat, modes, integral, restart or mse, then _400 or _200")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--cycles", type=int, default=60000)
     parser.add_argument("--thp", type=int, default=0)

@@ -24,6 +24,9 @@ PAIRS_READ = sec("TIMING_PAIRS_READ")
 LAT = sec("LAT_CYCLES")
 EQUALIZE = sec("ST_EQUALIZE")
 TRACK = sec("ST_TRACK")
+IDLE = sec("ST_IDLE")
+INIT = sec("ST_INIT")
+MSE_W = sec("MSE_W")
 
 ACC_MOD = 1 << ACC_W
 FRAC_W = ACC_W - PHASE_W
@@ -75,6 +78,8 @@ class Inputs:
     slc_valid: int = 0
     decision: int = 0    # the 80-bit m_decision word
     level: int = 0       # dec_level, PAIRS x level_width
+    lock_mse: int = 0    # LOCK_MSE.THRESH
+    mse: int = 0         # MSE_p of every pair, PAIRS x MSE_W
 
 
 @dataclass
@@ -105,7 +110,8 @@ class TimingRef:
         self.phase = 0
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
-                      "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0}
+                      "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0,
+                      "mse_held": 0, "half_move": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -150,6 +156,7 @@ class TimingRef:
         self.previous_level = inputs.level
 
         sliced = self.states[0]
+        state_before = self.states[-1]
         self.states = self.states[1:] + [None if inputs.reset else inputs.state]
         if inputs.reset:
             self.phase = 0
@@ -199,9 +206,12 @@ class TimingRef:
         level_avg = self.average >> LEAK
         inside = -high < level_avg < high
         steady = -FREQ_LIMIT < signed(self.term, ACC_W) < FREQ_LIMIT
-        lock_next = int(run and self.count == WAIT and inside and steady)
+        small_error = all((inputs.mse >> (MSE_W * p)) & ((1 << MSE_W) - 1) < inputs.lock_mse
+                          for p in range(PAIRS) if (inputs.pairs >> p) & 1)
+        lock_next = int(run and self.count == WAIT and inside and steady and small_error)
         lost_next = int(self.lock and run and not lock_next)
         self.stats["slewing"] += int(run and self.count == WAIT and inside and not steady)
+        self.stats["mse_held"] += int(run and self.count == WAIT and inside and steady and not small_error)
 
         phase = self.phase
         integrator, term, average, count, ovf = self.integrator, self.term, self.average, self.count, 0
@@ -232,6 +242,10 @@ class TimingRef:
             open_count = 0 if closed else min(self.open_count + 1, WAIT)
         settled = int(run and (self.settled or take or full))
         self.stats["settled"] += int(settled and not self.settled)
+        if not inputs.master and inputs.state in (INIT, IDLE) and state_before == EQUALIZE:
+            # a slave whose EQUALIZE ended in a restart moves by half a symbol
+            phase = (phase + ACC_MOD // 2) % ACC_MOD
+            self.stats["half_move"] += 1
         if inputs.master:
             phase = inputs.code << FRAC_W
             self.stats["master_load"] += 1
