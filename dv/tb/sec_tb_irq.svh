@@ -598,7 +598,7 @@ task automatic training_reset_values();
   mm_write(`SEC_REG_GEAR_LEN_2, `SEC_GEAR_LEN_2_RESET);
   mm_write(`SEC_REG_CANCEL_CHECK, `SEC_CANCEL_CHECK_RESET);
   mm_write(`SEC_REG_MSE_EQ, `SEC_MSE_EQ_RESET);
-  mm_write(`SEC_REG_MSE_DIV, `SEC_MSE_DIV_RESET);
+  mm_write(`SEC_REG_MSE_DIV, THP != 0 ? `SEC_MSE_DIV_THP_RESET : `SEC_MSE_DIV_RESET);
   mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
 endtask
 
@@ -620,11 +620,6 @@ task automatic test_bad_set_retrain(string name);
   set_swap_in();
   wait_beats(2000);
   training_reset_values();
-  // The folded error of the modulo slicer stays within one level while |z|
-  // is below 80, so in the THP build a wrong set averages about 1/3 level
-  // squared and never reaches the reset threshold of 1. We lower it to
-  // 0.125, well above the 0.04 of a good set.
-  if (THP != 0) mm_write(`SEC_REG_MSE_DIV, 32'h0000_2000);
   retrain_ctrl(1'b1);
   irq_clear_all();
   mm_write(`SEC_REG_IRQ_ENABLE, (32'd1 << `SEC_IRQ_DIVERGE) | (32'd1 << `SEC_IRQ_TRAIN_DONE));

@@ -65,7 +65,8 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_GEAR_LEN_0, "GEAR_LEN_0", REG_RW, 32'h0000_0800, 32'h000f_ffff);
   reg_add(`SEC_REG_CANCEL_CHECK, "CANCEL_CHECK", REG_RW, 32'h0000_0005, 32'h0000_001f);
   reg_add(`SEC_REG_MSE_EQ, "MSE_EQ_THRESH", REG_RW, 32'h0000_c000, 32'h00ff_ffff);
-  reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, 32'h0001_0000, 32'h00ff_ffff);
+  reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, THP != 0 ? 32'h0000_4c00 : 32'h0001_0000,
+          32'h00ff_ffff);
   reg_add(`SEC_REG_DIV_COUNT, "DIV_COUNT", REG_RW, 32'h0000_1000, 32'h000f_ffff);
   reg_add(`SEC_REG_MSE_CFG, "MSE_CFG", REG_RW, 32'h0000_000a, 32'h0000_000f);
   reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'hc000_0000, 32'hc003_ffff);
@@ -78,6 +79,8 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_LOCK_CFG, "LOCK_CFG", REG_RW, 32'h0000_0100, 32'h0000_ffff);
   reg_add(`SEC_REG_PHASE, "PHASE", REG_RO, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_LOCK_LIMIT, "LOCK_LIMIT", REG_RW, `SEC_LOCK_LIMIT_RESET, 32'h000f_ffff);
+  reg_add(`SEC_REG_LOCK_MSE, "LOCK_MSE", REG_RW, THP != 0 ? 32'h0000_4c00 : 32'h0000_8000,
+          32'h00ff_ffff);
   reg_add(`SEC_REG_CAPTURE_CFG, "CAPTURE_CFG", REG_RW, 32'h0140_0000, 32'h31ff_01ff);
   reg_add(`SEC_REG_EXCHANGE_LEN, "EXCHANGE_LEN", REG_RW, 32'h0000_2000, 32'h000f_ffff);
   reg_add(`SEC_REG_LINK, "LINK", REG_RW, 32'h0, 32'h0000_0001);

@@ -499,6 +499,9 @@ task automatic run_thp_test(string name, output bit found);
     // the partner set of the mid cable
     name == "top_thp_track_ppm": test_track_ppm(name, 100, 16384);
     name == "top_thp_track_phase_step": test_track_phase_step(name);
+    // A far end the loop cannot follow: the folded error keeps every eye
+    // open, so only the MSE term keeps lock low until LOCK_LIMIT ends TRACK
+    name == "top_thp_track_fast_2500_400": test_track_fast(name, 2500, 400);
     name == "top_thp_clip_adapt": test_clip_adapt(name, 400);
     name == "top_thp_clip_swap": test_clip_swap(name, 400);
     name == "top_thp_bad_set_retrain": test_bad_set_retrain(name);
