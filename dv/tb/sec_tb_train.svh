@@ -301,7 +301,35 @@ task automatic set_swap_in();
   swap_request(`SEC_SWAP_RX);
   if (THP != 0) thp_partner_set_load(line_cable, line_rate);
   swap_wait_done();
-  if (!ctrl_written[`SEC_CTRL_MASTER]) timing_pairs(4'hf);
+  if (!ctrl_written[`SEC_CTRL_MASTER]) begin
+    mse_settle_wait();
+    timing_pairs(4'hf);
+  end
+endtask
+
+// Lock needs every selected pair's MSE below LOCK_MSE, and the MSE average
+// still holds the short start-up's error when the set comes in (several
+// level squared in the THP build). We select the detector pairs once it has
+// fallen below, or after MSE_SETTLE beats, and leave any judgement to the
+// test, because a line that stays above is what the long-cable runs look for.
+localparam int MSE_SETTLE = 8192;
+
+task automatic mse_settle_wait();
+  longint unsigned start = u_sample_source.beats;
+  logic [31:0] threshold, mse;
+  bit above;
+  mm_read(`SEC_REG_LOCK_MSE, threshold);
+  forever begin
+    above = 1'b0;
+    for (int p = 0; p < PAIRS; p++) begin
+      mm_read(`SEC_REG_MSE0 + p, mse);
+      if (mse >= threshold) above = 1'b1;
+    end
+    if (!above || u_sample_source.beats >= start + MSE_SETTLE) break;
+    wait_beats(128);
+  end
+  $display("MSE %s LOCK_MSE %0d beats after the swap", above ? "still above" : "below",
+           u_sample_source.beats - start);
 endtask
 
 // Freeze, stop the line and read back the live window, the monitors and status

@@ -291,7 +291,7 @@ specification.
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after +20 the loop settles 43.8 codes away with 6,690 of 8,192 decisions wrong (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
-| THP build, a bad set swapped in while tracking with `MSE_DIV_THRESH` at 0.125 level squared, then the retrain at reset values through EXCHANGE | `irq` with `DIVERGE` 4,541 beats after the swap (bound 20,000), TRACK again 193,219 beats after it (bound 400,000); MSE 0.045 to 0.053 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
+| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
@@ -504,13 +504,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   set, and 6,690 of 8,192 decisions are wrong. The -20 step that follows
   brings it back. The trace matches the model, and the DFE build passes the
   same steps (`top_track_phase_step`).
-- At its reset value of 1 level squared, `MSE_DIV_THRESH` cannot end TRACK
-  in the THP build on a wrong set. The folded error stays within one level
-  while |z| is below 80, so a wrong set averages about 1/3 level squared
-  (0.33 to 0.34 measured after 420,000 beats of the bad set of
-  `top_thp_bad_set_retrain` in TRACK at the reset threshold, which never
-  ended TRACK). Software must lower the threshold, as that test now does
-  (0.125).
 - `top_startup_mid_400` checks no bound on its TRACK decisions. Its slave
   reaches TRACK with every phase at its length and the trace equal to the
   model, but 5,621 of the last 8,000 decisions are wrong (MSE 0.64 to 0.68
