@@ -294,6 +294,7 @@ specification.
 | THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset in the DFE build and 2,652 in the THP build (bound 4,096), never 1 again in TRACK; `DIVERGE` and TRACK left 33,012 beats after it (lock count) and 6,944 (MSE count) (bound 36,864); one `retrain_req`, the slave's whole start-up and TRACK again 45,433 and 27,588 beats after it; both traces exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
+| THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, divergence registers and `LOCK_MSE` at reset, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192), no `DIVERGE`, still in TRACK after 65,536 beats, trace exact against the model; `STATUS.LOCK` read low 5 times on the way and MSE 0.222 to 0.239 level squared at the end, against the `LOCK_MSE` and `MSE_DIV_THRESH` resets of 0.297 | `make test` (`top_thp_track_long_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
@@ -448,8 +449,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   EQUALIZE is not yet specified.
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
-  TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
-  yet that a healthy long cable never reaches `LOCK_LIMIT`.
+  TRACK after 4,174 beats (`top_track_long_400`). In the THP build the
+  same run passes (`top_thp_track_long_400`).
 - FEXT on the rebuilt partner sequence is checked at the top on the mid
   cable only (`top_thp_fext_track`). On the long cable at 400 MBd the THP
   start-up reaches TRACK with the equalizers settled on wrong decisions, as
