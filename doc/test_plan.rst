@@ -484,6 +484,21 @@ Top-level tests
        ``LOCK_LIMIT`` without ``DIVERGE``
      - failing: the slave does not lock and the MSE count ends TRACK
        (known issue)
+   * - top_track_long_200, top_thp_track_long_400, top_thp_track_long_200
+     - the same long-cable run at 200 MBd and in the THP build at both
+       rates, with the THP build's reset ``MSE_DIV_THRESH`` and ``LOCK_MSE``
+     - in place
+   * - top_track_lock_loss, top_thp_track_lock_loss
+     - a locked slave whose far end turns to -2,500 ppm: ``STATUS.LOCK``
+       falls with ``LOCK_LOST`` within 4,096 beats and does not return,
+       TRACK ends with ``DIVERGE`` by the lock or MSE count at reset values
+       within ``LOCK_LIMIT`` beats, and the one ``retrain_req`` starts the
+       slave's whole start-up back to TRACK, trace exact against the model
+     - in place
+   * - top_thp_track_fast_2500_400
+     - the far end of top_track_fast_2500_400 in the THP build, where only
+       the MSE term of lock keeps ``STATUS.LOCK`` low
+     - in place
    * - write responses
      - every top-level trace records each write and its response, and the
        checker compares each response with the model's judgement
