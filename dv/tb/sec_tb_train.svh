@@ -293,6 +293,29 @@ endtask
 // because the shadow bank refuses writes while it runs. The partner's
 // precoder then takes the cable's partner set, which is the only one the
 // loaded receive set fits.
+// The MSE averages still hold the short training's error when the set comes
+// in, and lock needs them below LOCK_MSE, so a slave lets them settle on the
+// set before its detector pairs are selected.
+localparam int MSE_SETTLE_LIMIT = 16384;
+
+task automatic mse_settle_wait();
+  logic [31:0] limit, value;
+  bit high;
+  longint unsigned start = u_sample_source.beats;
+  mm_read(`SEC_REG_LOCK_MSE, limit);
+  forever begin
+    high = 1'b0;
+    for (int p = 0; p < PAIRS; p++) begin
+      mm_read(`SEC_REG_MSE0 + p, value);
+      if (value >= limit) high = 1'b1;
+    end
+    if (!high || u_sample_source.beats >= start + MSE_SETTLE_LIMIT) break;
+    wait_beats(256);
+  end
+  if (high) fail($sformatf("MSE at or above LOCK_MSE %0d beats after the set", MSE_SETTLE_LIMIT));
+  else $display("MSE below LOCK_MSE %0d beats after the set", u_sample_source.beats - start);
+endtask
+
 task automatic set_swap_in();
   if (THP != 0) begin
     swap_wait_done();
@@ -301,7 +324,10 @@ task automatic set_swap_in();
   swap_request(`SEC_SWAP_RX);
   if (THP != 0) thp_partner_set_load(line_cable, line_rate);
   swap_wait_done();
-  if (!ctrl_written[`SEC_CTRL_MASTER]) timing_pairs(4'hf);
+  if (!ctrl_written[`SEC_CTRL_MASTER]) begin
+    mse_settle_wait();
+    timing_pairs(4'hf);
+  end
 endtask
 
 // Freeze, stop the line and read back the live window, the monitors and status
