@@ -375,3 +375,36 @@ yet, and the row stays open until that test passes.
        ``top_link_early``, ``top_link_thp_early``,
        ``top_link_thp_late_arm``, ``top_link_thp_retrain_armed`` and
        ``top_link_mid_400_full``
+   * - 34
+     - THP build: a slave tracking the mid-cable set takes a phase step of
+       +20 codes. The folded slicer error rises from 0.04 to 0.33 level
+       squared within 40 decisions, which is the MSE of random decisions,
+       so the loop has nothing to follow. Because the modulo slicer folds
+       every error into one level, the eye stays open on every pair and the
+       detector average wanders near zero, so ``STATUS.LOCK`` stays set
+       while 6,690 of 8,192 decisions are wrong, and a divergence threshold
+       of one level squared is never reached.
+     - high
+     - Lock also needs ``MSE_p`` below ``LOCK_MSE`` on every selected pair
+       (reset 0.297 level squared in the THP build, 0.5 in the DFE build),
+       so a lost THP loop shows lock low and ``LOCK_LIMIT`` ends TRACK. The
+       THP build resets ``MSE_DIV_THRESH`` to 0.297 level squared as well,
+       between a healthy long cable (0.2 to 0.26) and a lost folded slicer
+       (0.33 to 0.34), so a wrong set ends TRACK at reset values. Weighting
+       the detector with the rebuilt partner symbol instead of u was tried
+       and also fails the step, because the decisions are lost before the
+       loop can act.
+     - ``top_thp_track_fast_2500_400``, ``top_thp_bad_set_retrain`` at
+       reset values, ``timing_mse_400``, ``timing_mse_200``,
+       ``timing_thp_mse_400``; ``top_thp_track_phase_step`` still fails
+       (known issue)
+   * - 35
+     - A slave whose start phase keeps its eye closed (half a symbol late
+       is the worst) fails its EQUALIZE check. The loop took no decision, so
+       the phase is where it started, and every retrain starts there again.
+     - high
+     - A slave whose EQUALIZE ends in INIT or IDLE (a failed check, or a
+       START, HALT or rate change in EQUALIZE) moves its phase accumulator
+       by half a symbol (64 codes) in that cycle. A master never moves.
+     - ``timing_mse_400``, ``timing_mse_200``, ``timing_thp_mse_400``, and
+       the bound checker's assertion on the move in every simulation

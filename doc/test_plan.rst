@@ -172,7 +172,9 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
      - timing_lint, timing_ref, timing_unit_{400,200}, timing_lock_{400,200},
        timing_sat_{400,200}, timing_modes_{400,200},
        timing_integral_{400,200}, timing_restart_{400,200},
-       timing_thp_unit_{400,200}, timing_thp_sat_400, timing_drift_{400,200},
+       timing_mse_{400,200} (lock held off by the MSE term, the half-symbol
+       move after EQUALIZE), timing_thp_unit_{400,200}, timing_thp_sat_400,
+       timing_thp_mse_400, timing_drift_{400,200},
        timing_step_{400,200}, timing_acquire_{400,200}, timing_spin_{400,200},
        timing_slip_400, timing_spin_2500_{400,200},
        timing_spin_5000_{400,200}, timing_x_{400,200} (from unknown state in
@@ -336,16 +338,21 @@ Top-level tests
      - in place
    * - top_thp_track_ppm, top_thp_track_phase_step, top_thp_clip_adapt,
        top_thp_clip_swap, top_thp_bad_set_retrain, top_thp_counters,
-       top_thp_irq_overflow
+       top_thp_irq_overflow, top_thp_track_fast_2500_400
      - the DFE-build tests without ``thp_`` on the THP build, each with its
        own checks and the trace exact against the model. Where the DFE test
        swaps in the cable's set in TRACK, the THP test first lets the armed
        precoder swap of TRACK entry end, then swaps in the cable's THP
        receive set and loads the cable's partner set into the partner
        model's precoder. The retrain after the bad set passes EXCHANGE with
-       the testbench as software, and ``MSE_DIV_THRESH`` is lowered to 0.125
-       level squared for it, because the folded error of a wrong set
-       averages about 1/3 and never reaches the reset threshold of 1.
+       the testbench as software, with every start-up and divergence
+       register at its reset value, so the THP build's reset
+       ``MSE_DIV_THRESH`` of 0.297 level squared must end TRACK on the
+       wrong set's folded error of about 1/3. The far end at 2,500 ppm
+       must end TRACK with lock never read, although the folded error keeps
+       every eye open. Before the slave's detector pairs are selected after
+       a loaded set, the testbench waits for every ``MSE_p`` to fall below
+       ``LOCK_MSE``.
        The modulo slicer takes up to two periods of 32 levels off z, so
        ``top_thp_counters`` saturates MSE with samples of 300 on the identity
        set, where z is 300. ``top_thp_irq_overflow`` raises ``OVF_SLICER``

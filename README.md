@@ -101,10 +101,14 @@ fix. The units, each with its own unit tests:
   been open for 4,096 decisions in a row, the first FFE precursor adapts
   freely until then and is held at its own live value from the first
   decision the loop takes; lock needs the detector average inside its
-  window, the eye open on every selected pair for 4,096 decisions in a row
-  and a frequency term below about 490 ppm, so a turning phase never claims
-  it, and a slave that stays in TRACK without lock for `LOCK_LIMIT` symbols
-  (reset 32,768) raises `DIVERGE` and retrains
+  window, the eye open on every selected pair for 4,096 decisions in a row,
+  a frequency term below about 490 ppm and every selected pair's MSE below
+  `LOCK_MSE` (0.5 level squared at reset, 0.297 in the THP build, where the
+  folded error of a lost loop keeps the eye open), so a turning phase or a
+  lost THP slicer never claims it, and a slave that stays in TRACK without
+  lock for `LOCK_LIMIT` symbols (reset 32,768) raises `DIVERGE` and
+  retrains; a slave whose EQUALIZE ends in a restart moves its phase by
+  half a symbol, so a start phase whose eye never opens is not tried again
 - echo snapshots captured from the adapter's group reads and sent as
   Avalon-ST packets with readyLatency 1 and readyAllowance 2
 - the management slave with pipelined reads, bursts, the waitrequest
@@ -290,9 +294,10 @@ specification.
 | Module ports toggled on every bit both ways | DFE 903 of 916, THP 928 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
-| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after +20 the loop settles 43.8 codes away with 6,690 of 8,192 decisions wrong (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
+| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; within 40 decisions of the +20 step the folded error reaches 0.33 level squared, `STATUS.LOCK` falls, and the loop walks on to 65 codes, where the testbench stops (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
 | THP build, a bad set swapped in while tracking with `MSE_DIV_THRESH` at 0.125 level squared, then the retrain at reset values through EXCHANGE | `irq` with `DIVERGE` 4,541 beats after the swap (bound 20,000), TRACK again 193,219 beats after it (bound 400,000); MSE 0.045 to 0.053 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
+| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | lock never read once the offset is on, `DIVERGE` and TRACK left for IDLE 4,194 beats after the offset began (the MSE count at the THP reset threshold of 0.297); MSE 0.41 to 0.43 level squared, printed; trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
@@ -494,23 +499,20 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   (`top_track_step_after_cancel`), the reflection snapshot
   (`top_diag_reflections_full`), fresh acquisition and tracking at 200 MBd
   (`top_track_ppm_lock`, `top_track_ppm_200`), far ends the loop cannot
-  follow (`top_track_fast_*`) and the long noisy drift run
+  follow (`top_track_fast_*`, of which the THP build runs 2,500 ppm at
+  400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
 - In the THP build a slave tracking the mid-cable set does not come back
   from a phase step of +20 codes (`top_thp_track_phase_step`). Steps of +8
-  and -8 codes return to the old position with no symbol errors, but after
-  the +20 step the loop walks on to 35 to 50 codes while `STATUS.LOCK` stays
-  set, and 6,690 of 8,192 decisions are wrong. The -20 step that follows
-  brings it back. The trace matches the model, and the DFE build passes the
-  same steps (`top_track_phase_step`).
-- At its reset value of 1 level squared, `MSE_DIV_THRESH` cannot end TRACK
-  in the THP build on a wrong set. The folded error stays within one level
-  while |z| is below 80, so a wrong set averages about 1/3 level squared
-  (0.33 to 0.34 measured after 420,000 beats of the bad set of
-  `top_thp_bad_set_retrain` in TRACK at the reset threshold, which never
-  ended TRACK). Software must lower the threshold, as that test now does
-  (0.125).
+  and -8 codes return to the old position with no symbol errors, but within
+  40 decisions of the +20 step the folded slicer error rises from 0.04 to
+  0.33 level squared, the MSE of random decisions, so the loop has nothing
+  to follow and walks on until the testbench stops it at 65 codes.
+  `STATUS.LOCK` now falls there on the MSE term, and the lock limit or the
+  MSE count would end TRACK. A detector weighted with the rebuilt partner
+  symbol in place of u fails the step the same way, so the detector is not
+  the cause. The DFE build passes the same steps (`top_track_phase_step`).
 - `top_startup_mid_400` checks no bound on its TRACK decisions. Its slave
   reaches TRACK with every phase at its length and the trace equal to the
   model, but 5,621 of the last 8,000 decisions are wrong (MSE 0.64 to 0.68
