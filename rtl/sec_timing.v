@@ -20,15 +20,15 @@ module sec_timing #(
     input wire clk,
     input wire reset,
 
-    input wire                            cfg_master,
-    input wire [          `SEC_PAIRS-1:0] cfg_timing_pairs,
-    input wire [ `SEC_TIMING_SHIFT_W-1:0] cfg_kp_shift,
-    input wire [ `SEC_TIMING_SHIFT_W-1:0] cfg_ki_shift,
-    input wire [        `SEC_PHASE_W-1:0] cfg_phase_master,
-    input wire [`SEC_TIMING_WINDOW_W-1:0] cfg_lock_window,
+    input wire                             cfg_master,
+    input wire [           `SEC_PAIRS-1:0] cfg_timing_pairs,
+    input wire [  `SEC_TIMING_SHIFT_W-1:0] cfg_kp_shift,
+    input wire [  `SEC_TIMING_SHIFT_W-1:0] cfg_ki_shift,
+    input wire [         `SEC_PHASE_W-1:0] cfg_phase_master,
+    input wire [ `SEC_TIMING_WINDOW_W-1:0] cfg_lock_window,
     input wire [           `SEC_MSE_W-1:0] cfg_lock_mse,
-    input wire                            cfg_hold_live,
-    input wire [        `SEC_STATE_W-1:0] train_state,
+    input wire                             cfg_hold_live,
+    input wire [         `SEC_STATE_W-1:0] train_state,
     input wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
 
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
@@ -321,7 +321,8 @@ module sec_timing #(
   always @* begin
     mse_small = 1'b1;
     for (mse_pair = 0; mse_pair < PAIRS; mse_pair = mse_pair + 1) begin
-      if (cfg_timing_pairs[mse_pair] && mse[mse_pair*MSE_W+:MSE_W] >= cfg_lock_mse) mse_small = 1'b0;
+      if (cfg_timing_pairs[mse_pair] && mse[mse_pair*MSE_W+:MSE_W] >= cfg_lock_mse)
+        mse_small = 1'b0;
     end
   end
 

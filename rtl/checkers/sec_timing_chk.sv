@@ -57,18 +57,23 @@ module sec_timing_chk #(
       cfg_phase_master
   ));
 
+  // Only a decision taken, or a slave's restart after EQUALIZE, moves the phase
+  logic outside_still, taken_still, moved;
+  logic [`SEC_PHASE_W-1:0] half;
+  assign outside_still = !cfg_master && !run && !restart_shift;
+  assign taken_still = !cfg_master && !take && !restart_shift;
+  assign moved = !cfg_master && restart_shift;
+  assign half = phase_code + 7'd64;
+
   a_still_outside_loop :
-  assert property (@(posedge clk) disable iff (reset)
-      !cfg_master && !run && !restart_shift |=> $stable(phase_code));
+  assert property (@(posedge clk) disable iff (reset) outside_still |=> $stable(phase_code));
 
   a_still_without_decision :
-  assert property (@(posedge clk) disable iff (reset)
-      !cfg_master && !take && !restart_shift |=> $stable(phase_code));
+  assert property (@(posedge clk) disable iff (reset) taken_still |=> $stable(phase_code));
 
   // A slave's EQUALIZE that ends in a restart moves the phase by half a symbol
   a_restart_half_symbol :
-  assert property (@(posedge clk) disable iff (reset)
-      !cfg_master && restart_shift |=> phase_code == $past(phase_code) + 7'd64);
+  assert property (@(posedge clk) disable iff (reset) moved |=> phase_code == $past(half));
 
   a_restart_outside_loop :
   assert property (@(posedge clk) disable iff (reset) restart_shift |-> !run);

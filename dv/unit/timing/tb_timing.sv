@@ -20,27 +20,27 @@ module tb_timing;
   always #1.25 clk = ~clk;
 
   // Stimulus
-  reg                         reset = 1'b1;
-  reg                         cfg_master = 1'b0;
-  reg  [           PAIRS-1:0] cfg_timing_pairs = '1;
-  reg  [                 4:0] cfg_kp_shift = 5'd8;
-  reg  [                 4:0] cfg_ki_shift = 5'd16;
-  reg  [    `SEC_PHASE_W-1:0] cfg_phase_master = '0;
-  reg  [                15:0] cfg_lock_window = 16'h0100;
-  reg  [           MSE_W-1:0] cfg_lock_mse = (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
-  reg  [     PAIRS*MSE_W-1:0] mse = '0;
+  reg reset = 1'b1;
+  reg cfg_master = 1'b0;
+  reg [PAIRS-1:0] cfg_timing_pairs = '1;
+  reg [4:0] cfg_kp_shift = 5'd8;
+  reg [4:0] cfg_ki_shift = 5'd16;
+  reg [`SEC_PHASE_W-1:0] cfg_phase_master = '0;
+  reg [15:0] cfg_lock_window = 16'h0100;
+  reg [MSE_W-1:0] cfg_lock_mse = (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
+  reg [PAIRS*MSE_W-1:0] mse = '0;
   // The first precursor hold waiting for the loop, fixed for a run (+hold_live)
-  reg                         cfg_hold_live = 1'b0;
-  reg  [    `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
-  reg  [   PAIRS*LEVEL_W-1:0] dec_level = '0;
-  reg                         slc_valid = 1'b0;
-  reg  [PAIRS*`SEC_DEC_W-1:0] slc_decision = '0;
+  reg cfg_hold_live = 1'b0;
+  reg [`SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
+  reg [PAIRS*LEVEL_W-1:0] dec_level = '0;
+  reg slc_valid = 1'b0;
+  reg [PAIRS*`SEC_DEC_W-1:0] slc_decision = '0;
 
-  wire [    `SEC_PHASE_W-1:0] phase_code;
-  wire                        timing_lock;
-  wire                        lock_lost;
-  wire                        ovf_timing;
-  wire                        timing_settled;
+  wire [`SEC_PHASE_W-1:0] phase_code;
+  wire timing_lock;
+  wire lock_lost;
+  wire ovf_timing;
+  wire timing_settled;
 
   sec_timing #(
       .THP(THP)
@@ -73,10 +73,11 @@ module tb_timing;
   string  truth;
 
   task automatic trace_cycle;
-    $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
-              reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift,
-              cfg_ki_shift, cfg_phase_master, cfg_lock_window, slc_decision, dec_level, cfg_lock_mse,
-              mse, phase_code, timing_lock, lock_lost, ovf_timing, timing_settled, truth);
+    $fdisplay(
+        trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
+        reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift, cfg_ki_shift,
+        cfg_phase_master, cfg_lock_window, slc_decision, dec_level, cfg_lock_mse, mse, phase_code,
+        timing_lock, lock_lost, ovf_timing, timing_settled, truth);
   endtask
 
   // Replay of a generated case

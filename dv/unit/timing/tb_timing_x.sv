@@ -15,26 +15,26 @@ module tb_timing_x;
   always #1.25 clk = ~clk;
 
   // Every data input is unknown until a defined decision arrives
-  reg                      reset = 1'b1;
-  reg                      cfg_master = 1'b0;
-  reg  [        PAIRS-1:0] cfg_timing_pairs = 4'hF;
-  reg  [              4:0] cfg_kp_shift = 5'd4;
-  reg  [              4:0] cfg_ki_shift = 5'd12;
-  reg  [ `SEC_PHASE_W-1:0] cfg_phase_master = 7'd77;
-  reg  [             15:0] cfg_lock_window = 16'h0100;
-  reg  [  `SEC_MSE_W-1:0] cfg_lock_mse = `SEC_LOCK_MSE_RESET;
+  reg                         reset = 1'b1;
+  reg                         cfg_master = 1'b0;
+  reg  [           PAIRS-1:0] cfg_timing_pairs = 4'hF;
+  reg  [                 4:0] cfg_kp_shift = 5'd4;
+  reg  [                 4:0] cfg_ki_shift = 5'd12;
+  reg  [    `SEC_PHASE_W-1:0] cfg_phase_master = 7'd77;
+  reg  [                15:0] cfg_lock_window = 16'h0100;
+  reg  [      `SEC_MSE_W-1:0] cfg_lock_mse = `SEC_LOCK_MSE_RESET;
   reg  [PAIRS*`SEC_MSE_W-1:0] mse = '0;
-  reg                      cfg_hold_live = 1'b1;
-  reg  [ `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
-  reg  [PAIRS*LEVEL_W-1:0] dec_level;
-  reg                      slc_valid = 1'b0;
-  reg  [  PAIRS*DEC_W-1:0] slc_decision;
+  reg                         cfg_hold_live = 1'b1;
+  reg  [    `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
+  reg  [   PAIRS*LEVEL_W-1:0] dec_level;
+  reg                         slc_valid = 1'b0;
+  reg  [     PAIRS*DEC_W-1:0] slc_decision;
 
-  wire [ `SEC_PHASE_W-1:0] phase_code;
-  wire                     timing_lock;
-  wire                     lock_lost;
-  wire                     ovf_timing;
-  wire                     timing_settled;
+  wire [    `SEC_PHASE_W-1:0] phase_code;
+  wire                        timing_lock;
+  wire                        lock_lost;
+  wire                        ovf_timing;
+  wire                        timing_settled;
 
   sec_timing dut (
       .clk             (clk),
@@ -81,7 +81,9 @@ module tb_timing_x;
       if (beat_now && beats >= 8)
         for (p = 0; p < PAIRS; p = p + 1) begin
           index = {$random} % 16;
-          slc_decision[p*DEC_W+:DEC_W] = {index[3:0], 16'((2 * index - 15) * 256 + ($random % 256))};
+          slc_decision[p*DEC_W+:DEC_W] = {
+            index[3:0], 16'((2 * index - 15) * 256 + ($random % 256))
+          };
         end
       if (beat_next && beats >= 7)
         for (p = 0; p < PAIRS; p = p + 1) dec_level[p*LEVEL_W+:LEVEL_W] = 2 * ({$random} % 16) - 15;
