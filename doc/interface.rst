@@ -992,16 +992,28 @@ and the sequencer restarts from the next cycle.
 
 The MSE average is cleared only in INIT, so TRACK starts from the average
 that passed the EQUALIZE check, and each divergence count starts at 0 with
-the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. Software
-keeps ``MSE_EQ_THRESH`` at or below ``MSE_DIV_THRESH`` (the reset values are
-0x00C000 and 0x010000), so every pair enters TRACK at or below the divergence
-threshold and counts only once TRACK raises its average above it. No register
-enforces the rule. With ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can
-pass EQUALIZE with ``MSE_p`` above the divergence threshold, and its count
-then grows from the first decision of TRACK. Unless one of its updates leaves
-``MSE_p`` at or below ``MSE_DIV_THRESH`` first, the count reaches
-``DIV_COUNT`` after that many decisions, which sets ``DIVERGE`` and restarts
-as above.
+the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. In the
+DFE build the reset values (0x00C000 for ``MSE_EQ_THRESH`` and 0x010000 for
+``MSE_DIV_THRESH``) keep the EQUALIZE threshold at or below the divergence
+threshold, so every pair enters TRACK at or below it and counts only once
+TRACK raises its average above it. No register enforces the rule. With
+``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can pass EQUALIZE with
+``MSE_p`` above the divergence threshold, and its count then grows from the
+first decision of TRACK. Unless one of its updates leaves ``MSE_p`` at or
+below ``MSE_DIV_THRESH`` first, the count reaches ``DIV_COUNT`` after that
+many decisions, which sets ``DIVERGE`` and restarts as above.
+
+The THP build resets ``MSE_DIV_THRESH`` to 0x004C00 (0.297 level squared),
+because its modulo slicer folds every error into one level. A wrong set or a
+lost loop then averages near 1/3 level squared (0.33 to 0.34 measured on a
+wrong set) and never reaches one level squared, while a healthy long cable
+at 400 MBd runs near 0.2 to 0.26. The reset ``MSE_CFG.LEAK`` of 10 averages
+over about 1,000 decisions, which puts the folded average about five
+standard deviations above the threshold and a healthy long cable about four
+below it, and ``DIV_COUNT`` (4,096) asks for four such spans in a row. The
+THP build thus resets ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH``, so a pair
+that passes EQUALIZE between the two starts TRACK counting, and the
+equalizers have ``DIV_COUNT`` decisions to bring it below.
 
 A slave also gives up on a timing loop that does not lock. In TRACK with
 ``CTRL.MASTER`` clear, the sequencer counts the beats in a row whose cycle
@@ -1012,14 +1024,14 @@ already past a lowered limit counts as reaching it), ``IRQ_STATUS.DIVERGE``
 is set and the sequencer restarts from the next cycle, as for the MSE count.
 A ``LOCK_LIMIT`` of 0 turns the lock count off.
 
-The MSE count alone cannot catch a line that has lost timing. The PAM16
+The MSE count alone is slow to catch a line that has lost timing. The PAM16
 slicer keeps the error of an inner level within one level, so a sampling
 instant that sweeps across the symbol gives an MSE near 1/3 level squared,
-while a healthy long cable at 400 MBd runs near 0.26 level squared. No
-threshold separates the two with any margin, but the lock detector does,
-because a loop that follows its line locks after one wait of
-``SEC_TIMING_LOCK_WAIT`` decisions, and one that cannot follow never locks
-(see `Lock detector`_). The reset limit of 32,768 symbols is eight waits.
+while a healthy long cable at 400 MBd runs near 0.26 level squared. The lock
+detector tells them apart more surely, because a loop that follows its line
+locks after one wait of ``SEC_TIMING_LOCK_WAIT`` decisions, and one that
+cannot follow never locks (see `Lock detector`_). The reset limit of 32,768
+symbols is eight waits.
 
 ``TRAIN_FAIL``, ``DIVERGE`` and ``TRAIN_DONE`` (set on entering TRACK) read 1
 in ``IRQ_STATUS`` from the second cycle of the state that follows the event.
@@ -1586,7 +1598,8 @@ decision n from cycle U + 1.
    * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``
      - U
    * - ``CTRL.MASTER``, ``train_state``, ``PHASE_CFG.MASTER_CODE``,
-       ``LOCK_CFG.WINDOW``
+       ``LOCK_CFG.WINDOW``, ``LOCK_MSE.THRESH``, and ``TIMING_CFG.PAIRS`` and
+       ``MSE_p`` for Q
      - every cycle t, for the rules of that cycle
 
 In real units the proportional path moves the phase by 2^-KP_SHIFT code per
@@ -1606,8 +1619,8 @@ codes per symbol, so a KI_SHIFT of 29 or less holds 100 ppm.
 Lock detector
 ~~~~~~~~~~~~~
 
-Lock is judged on a leaky average of z and on the integral term. The loop
-keeps the average S, with 10 fraction bits (34 bits in the DFE build, 36 bits
+Lock is judged on a leaky average of z, on the integral term and on the
+error of every selected pair. The loop keeps the average S, with 10 fraction bits (34 bits in the DFE build, 36 bits
 in the THP build), and the count C of decisions judged in a row with the
 average inside the window. With A = S >>> 10, the average in the units of z,
 W the ``LOCK_CFG.WINDOW`` of cycle t and T read as a signed 24-bit number,
@@ -1615,9 +1628,14 @@ the window and the lock follow in every cycle t::
 
     X                = W if lock(t) = 0, and 2 * W if lock(t) = 1
     lock(t + 1)      = run(t) and C(t) = 4096 and -X < A(t) < X and -F < T(t) < F
+                       and Q(t)
     lock_lost(t + 1) = lock(t) and run(t) and not lock(t + 1)
 
-where F is ``SEC_TIMING_LOCK_FREQ`` (8192). At the end of U, if run(U)
+where F is ``SEC_TIMING_LOCK_FREQ`` (8192). Q(t) holds if ``MSE_p`` is below
+``LOCK_MSE.THRESH`` in cycle t for every pair set in ``TIMING_CFG.PAIRS`` in
+cycle t, and holds with no pair set. ``MSE_p`` is the value the register
+reads in cycle t, ``min(M_p >>> 8, 2^24 - 1)`` with M_p as it stands in t
+(see `Monitors`_). At the end of U, if run(U)
 holds, decision n updates S and C, with A and X as they stand in U::
 
     S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if judged    (leak 10)
@@ -1647,7 +1665,22 @@ equalizers have not opened the eye does not claim lock. At the
 reset window of 256 (one level squared) and the slope above, lock is taken
 with an average phase error below 0.2 code and kept below 0.4 code.
 
-The other two terms keep a loop whose phase keeps turning from claiming lock,
+The MSE term catches a loop that has lost its line in the THP build. There
+the modulo slicer folds every error into one level, so a lost loop keeps
+every eye open and averages near 1/3 level squared (0.33 to 0.34 on a wrong
+set), while a healthy long cable at 400 MBd runs near 0.2 to 0.26. Its z
+then averages near zero as well, and without the term such a loop could keep
+lock while every decision is wrong. ``LOCK_MSE`` resets to 0x004C00 (0.297
+level squared) in the THP build, halfway between the two. At the reset
+``MSE_CFG.LEAK`` of 10 the average of a lost loop has a standard deviation
+of about 0.007, so it stays above the threshold, and a healthy long cable
+stays below it by about four deviations of its own. The DFE build, whose
+lost loop closes the eye on its way (see below), resets it to 0x008000 (0.5),
+which leaves the margin its long cable needs at 400 MBd. Q needs no
+settling of its own, because M_p moves slowly, and lock drops without
+restarting the wait when the error rises and comes back as soon as it falls.
+
+The frequency and eye terms keep a loop whose phase keeps turning from claiming lock,
 because such a loop can hold the average of z near zero. T is the phase step
 the loop adds every symbol, and F is 1/16 code per symbol, about 490 ppm, so
 a loop that follows 100 ppm (T near 1,678) meets it with room for the
@@ -1670,9 +1703,24 @@ Starting, stopping and reset
 At the end of every cycle t in which run(t) is false, I, T, S, C and E are
 cleared, and settled(t + 1) is false. If ``CTRL.MASTER`` is set in t, P is loaded with
 ``MASTER_CODE * 2^17``, so ``phase_code`` follows ``PHASE_CFG.MASTER_CODE``
-one cycle later. Otherwise P keeps its value. A slave therefore holds its
-phase through IDLE, INIT, CANCEL and QUIET, and each acquisition starts from
-the phase the last one left, with an empty integrator and lock low. When the
+one cycle later. Otherwise P keeps its value, except in a cycle t whose
+state is INIT or IDLE when the state of t - 1 was EQUALIZE and ``reset``
+was low in t - 1. Such a cycle
+ends an EQUALIZE that did not pass (a failed check, or a START, HALT or rate
+change during EQUALIZE), and at its end ``P <- (P + 2^23) mod 2^24``, half a
+symbol (64 codes), so ``phase_code`` shows the move from t + 1. A slave
+therefore holds its phase through IDLE, INIT, CANCEL and QUIET, and each
+acquisition starts from the phase the last one left, or half a symbol from
+it after a failed EQUALIZE, with an empty integrator and lock low.
+
+The move is there for the start phase at which the slave's eye never opens.
+The loop takes no decision until the eye opens, so without the move such a
+slave would fail its EQUALIZE check and restart at the same phase forever.
+Half a symbol away from the worst phase is the best one, and a slave that
+fails there as well moves back and keeps alternating, which shows in
+``IRQ_STATUS.TRAIN_FAIL``. Any EQUALIZE restart moves the phase, whatever
+caused it, because the cause does not matter to the next start, and the
+master, whose P follows ``PHASE_CFG.MASTER_CODE``, never moves. When the
 loop stops, lock falls in the next cycle without ``lock_lost``, and a
 decision that reaches U after that is not taken.
 
@@ -1920,7 +1968,8 @@ Registers
 
 Reset values are given in hexadecimal. ``BUILD``, ``TAPS`` and ``TAPS2``
 read the tap counts of the build, and their reset column gives the full-size
-values. RW fields can be read back, RO fields
+values. Where the reset column gives two values (``a / b``), the DFE build
+resets the field to a and the THP build to b. RW fields can be read back, RO fields
 ignore writes (the word answers SLAVEERROR if every field in it is RO), W1C
 bits clear where a one is written, WC counters clear on any write with a lane
 enabled, and CMD fields act once and read zero. Unlisted bits read zero and
@@ -2364,7 +2413,7 @@ ignore writes.
      - 23:0
      - THRESH
      - RW
-     - 010000
+     - 010000 / 004C00
      - divergence threshold (Q8.16)
    * - 0x046
      - DIV_COUNT
@@ -2494,6 +2543,13 @@ ignore writes.
      - RW
      - 08000
      - symbols a slave may spend in TRACK without lock, 0 for no limit
+   * - 0x055
+     - LOCK_MSE
+     - 23:0
+     - THRESH
+     - RW
+     - 008000 / 004C00
+     - lock needs ``MSE_p`` below this on every selected pair (Q8.16)
    * - 0x058
      - CAPTURE_CFG
      - 8:0

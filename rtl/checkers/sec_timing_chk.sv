@@ -13,6 +13,8 @@ module sec_timing_chk #(
     input logic                                 judge,
     input logic                                 take,
     input logic                                 closed,
+    input logic                                 restart_shift,
+    input logic                                 mse_small,
     input logic                                 timing_settled,
     input logic [        `SEC_TIMING_INT_W-1:0] integrator,
     input logic [                      Z_W-1:0] loop_input,
@@ -55,11 +57,26 @@ module sec_timing_chk #(
       cfg_phase_master
   ));
 
+  // Only a decision taken, or a slave's restart after EQUALIZE, moves the phase
+  logic outside_still, taken_still, moved;
+  logic [`SEC_PHASE_W-1:0] half;
+  assign outside_still = !cfg_master && !run && !restart_shift;
+  assign taken_still = !cfg_master && !take && !restart_shift;
+  assign moved = !cfg_master && restart_shift;
+  assign half = phase_code + 7'd64;
+
   a_still_outside_loop :
-  assert property (@(posedge clk) disable iff (reset) !cfg_master && !run |=> $stable(phase_code));
+  assert property (@(posedge clk) disable iff (reset) outside_still |=> $stable(phase_code));
 
   a_still_without_decision :
-  assert property (@(posedge clk) disable iff (reset) !cfg_master && !take |=> $stable(phase_code));
+  assert property (@(posedge clk) disable iff (reset) taken_still |=> $stable(phase_code));
+
+  // A slave's EQUALIZE that ends in a restart moves the phase by half a symbol
+  a_restart_half_symbol :
+  assert property (@(posedge clk) disable iff (reset) moved |=> phase_code == $past(half));
+
+  a_restart_outside_loop :
+  assert property (@(posedge clk) disable iff (reset) restart_shift |-> !run);
 
   a_cleared_outside_loop :
   assert property (@(posedge clk) disable iff (reset) !run |=> integrator == '0 && count == '0);
@@ -120,6 +137,9 @@ module sec_timing_chk #(
 
   a_lock_steady :
   assert property (@(posedge clk) disable iff (reset) !steady |=> !timing_lock);
+
+  a_lock_small_error :
+  assert property (@(posedge clk) disable iff (reset) !mse_small |=> !timing_lock);
 
   a_count_restarts :
   assert property (@(posedge clk) disable iff (reset) run && judge && !in_window |=> count == '0);
@@ -188,6 +208,8 @@ bind sec_timing sec_timing_chk #(
     .judge(judge),
     .take(take),
     .closed(closed),
+    .restart_shift(restart_shift),
+    .mse_small(mse_small),
     .timing_settled(timing_settled),
     .integrator(integrator_reg),
     .loop_input(loop_input_reg),
