@@ -4,14 +4,14 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import dither
+from . import dither, steprule
 from .coef import FILTER_BY_NAME, decode
 from .fixed import clip, sign_extend, unpack, wrap
 from .params import AGGRESSORS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
 from .timing import eye_open, TimingLoop, detector
-from .regs import REG_FFE_INIT, REG_FILT_CFG, SLVERR
+from .regs import GAIN_GEARS_LSB, REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, EXCHANGE, IDLE, INIT, LOOP_STATES, MSE_STATES,
                         PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer)
 
@@ -43,6 +43,9 @@ RES_LAT = ING_LAT + 1
 LAT_CYCLES = sec("LAT_CYCLES")
 TIMING_PAIRS_READ = sec("TIMING_PAIRS_READ")
 TIMING_UPDATE = sec("TIMING_UPDATE")
+GAIN_GEARS_ADDRESS = sec("REG_GEAR_LEN_1")
+GAIN_GEARS_W = sec("GEAR_W")
+RULE_READ = sec("RULE_READ")
 STEP_P = {"echo": sec("STEP_P_CANCEL"), "next": sec("STEP_P_CANCEL"), "fext": sec("STEP_P_FB"),
           "dfe": sec("STEP_P_FB"), "tfb": sec("STEP_P_FB"), "ffe": sec("STEP_P_FFE")}
 # FEXT lags from REBUILT_LAG on take the operand o (Q7.5) in the THP build
@@ -253,6 +256,13 @@ class SegmentEngine:
         # adapter and control state
         self.landings = {}
         self.rho = dither.seeds()
+        # canceller step rule: W_p, and S_p, W_p and the offsets as read for sample j
+        self.weight = [0] * PAIRS
+        self.rule_read = {}
+        self.offset_read = {}
+        # every update by the rule, with what it read, if the owner asks
+        self.rule_log = getattr(run, "rule_log", None)
+        self.rule_monitors = {}
         self.ffe_quant = {}
         self.clip_count = 0
         self.swap = None
@@ -295,6 +305,7 @@ class SegmentEngine:
             (11, self._dfe_tail), (7 if build.thp else 6, self._fext_chain), (0, self._transmit),
             (RES_LAT, self._broadcast),
             (RES_LAT + 1, self._ffe), (FB_DECIDE, self._feedback_updates), (CANCEL_DECIDE - 2, self._take_ffe_quant),
+            (CANCEL_DECIDE - RULE_READ, self._rule_inputs), (CANCEL_DECIDE - 1, self._rule_offsets),
             (CANCEL_DECIDE, self._canceller_updates), (MSE_LAND, self._divergence),
             (CANCEL_DECIDE + 2, self._capture_read), (TIMING_PAIRS_READ, self._timing_pairs),
         ]
@@ -445,6 +456,8 @@ class SegmentEngine:
         for _, action in sorted(self.landings.pop(cycle, ()), key=lambda item: item[0]):
             action()
             note(getattr(action, "label", "hold"))
+        if seq.state == INIT:
+            self.weight = [0] * PAIRS
         if self.init_at is not None:
             self._init_writes(cycle)
             note(f"INIT write of the INIT entered in cycle {self.init_entries[-1]}")
@@ -572,8 +585,9 @@ class SegmentEngine:
                 z = detector(pairs, now[1], now[0], now[2], before[1], before[0], before[2],
                              self.seq.state in PAM2_STATES)
                 open_eye = eye_open(pairs, now[1], now[0], before[1], before[0])
-                # in EQUALIZE a decision sliced on PAM16, before the state changed, has a closed eye
-                if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre]:
+                # in EQUALIZE a decision sliced on PAM16, before the state changed, has a closed eye,
+                # and so has every decision of the gain gears
+                if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre] or self._gain_gear():
                     z = None
                     open_eye = False
         lost, saturated = self.timing.end_of_cycle(
@@ -1122,6 +1136,10 @@ class SegmentEngine:
     def _adapting(self, cycle):
         return self.seq.state in ADAPTING and not self.frozen(cycle)
 
+    def _gain_gear(self):
+        return self.seq.state == EQUALIZE and self.seq.gear < self.controls.field(
+            GAIN_GEARS_ADDRESS, GAIN_GEARS_LSB, GAIN_GEARS_W)
+
     def _feedback_updates(self, b, cycle):
         m = b - self.pre
         if m < 0:
@@ -1135,14 +1153,22 @@ class SegmentEngine:
             return
         direction = sign(self.error[pad + m])
         error_ok = bool(self.error_ok[pad + m])
+        gain = self._gain_gear()
 
         shift = self.shift("ffe")
-        if shift != STEP_STOP:
+        if shift != STEP_STOP and gain:
+            # only the main tap moves in the gain gears
+            main = slice(self.pre, self.pre + 1)
+            ok = error_ok and bool(self.ffe_step_ok[pad + m])
+            self._update(cycle + 1, "ffe", main, -direction * self.ffe_step[pad + m:pad + m + 1], ok)
+        elif shift != STEP_STOP:
             taps = self.taps["ffe"]
             rows = slice(pad + m + self.pre - taps + 1, pad + m + self.pre + 1)
             steps = self.ffe_step[rows][::-1]
             ok = error_ok and bool(self.ffe_step_ok[rows].all())
             self._update(cycle + 1, "ffe", slice(None), -direction * steps, ok)
+        if gain:
+            return
 
         shift = self.shift("dfe")
         if shift != STEP_STOP and not self.build.thp:
@@ -1203,6 +1229,8 @@ class SegmentEngine:
     def _canceller_updates(self, b, cycle):
         j = b - CANCEL_LEAD
         quant, quant_known = self.ffe_quant.pop(j, (None, False))
+        powers, weights, main_known = self.rule_read.pop(j, (None, [0] * PAIRS, False))
+        offsets = self.offset_read.pop(j, 0)
         if not self._adapting(cycle):
             return
         pad = self.pad
@@ -1220,7 +1248,14 @@ class SegmentEngine:
             ok = bool(self.error_ok[pad + j])
         direction = sign(error)
         group = j % GROUPS
+        powers = powers[seq.state == CANCEL] if powers else [steprule.POWER_MIN] * PAIRS
         source = pad + j - ALIGN_OFFSET - self.data.align[max(j, 0)]
+        if self.shift("echo") != STEP_STOP:
+            self._land(cycle + 1, UPDATE, self._weight_landing(cycle + 1, powers))
+        if self.controls.field(steprule.REG_STEP_RULE, 0, 1):
+            self._rule_updates(cycle, j, direction, ok and (main_known or seq.state == CANCEL), group, source,
+                               powers, weights, offsets)
+            return
 
         shift = self.shift("echo")
         if shift != STEP_STOP:
@@ -1248,6 +1283,71 @@ class SegmentEngine:
                 delta = direction[PATH_VICTIM] * dither.step(regressors, shift, self.step_p["next"], rho)
                 self._update(cycle + GROUP_LAND, "next", slice(group, None, GROUPS), delta,
                              ok and bool(self.symbol_ok[rows].all()))
+
+    def _rule_inputs(self, b, cycle):
+        """S_p and W_p as they stand in G - 3."""
+        j = b - CANCEL_LEAD
+        taps, known = self._ffe_live_for_quant(cycle)
+        main = (taps[self.pre] >> GUARD).tolist()
+        # CANCEL or not is told by the state of G
+        powers = {cancel: [steprule.error_power(cancel, self.seq.res[p], self.seq.mse[p], main[p]) for p in range(PAIRS)]
+                  for cancel in (True, False)}
+        self.rule_read[j] = (powers, list(self.weight), known)
+        if self.rule_log is not None:
+            self.rule_monitors[j] = (list(self.seq.res), list(self.seq.mse), main)
+
+    def _rule_offsets(self, b, cycle):
+        self.offset_read[b - CANCEL_LEAD] = self.controls.field(steprule.REG_STEP_OFFSET, 0, 32)
+
+    def _weight_landing(self, landing, powers):
+        def apply():
+            cap = self.controls.field(steprule.REG_W_CAP, 0, 32)
+            self.weight = [steprule.accumulate(w, s, cap) for w, s in zip(self.weight, powers)]
+        apply.label = f"W increment decided in cycle {landing - 1}"
+        return apply
+
+    def _rule_updates(self, cycle, j, direction, ok, group, source, powers, weights, offsets):
+        """Echo and NEXT updates with the step rule's quarter-bit shifts, the table as their cap."""
+        shifts = {}
+        for name in ("echo", "next"):
+            table = self.shift(name)
+            offset = steprule.signed_offset(offsets, name)
+            shifts[name] = [steprule.shift_used(table, powers[p], weights[p], offset) for p in range(PAIRS)]
+        if self.rule_log is not None:
+            self.rule_log.append(dict(cycle=cycle, state=self.seq.state, monitors=self.rule_monitors.pop(j, None),
+                                      powers=list(powers), weights=list(weights), echo=shifts["echo"],
+                                      next=shifts["next"], tables=(self.shift("echo"), self.shift("next"))))
+        p_bits = self.step_p["echo"]
+
+        # updates of a pair under capture are dropped and leave its word alone
+        updating = np.ones(PAIRS, dtype=bool)
+        for capture in self.captures:
+            if capture.act < cycle <= capture.last_decide:
+                updating[capture.pair] = False
+        for name, columns, victims in (("echo", PAIRS, np.arange(PAIRS)), ("next", PATHS, PATH_VICTIM)):
+            chosen = [shifts[name][p] for p in victims]
+            making = np.array([s is not None for s in chosen]) & (updating if name == "echo" else True)
+            if not making.any():
+                continue
+            quarter = np.array([s or 0 for s in chosen], dtype=np.int64)
+            first = dither.BASE[name]
+            words = self.rho[first:first + columns].copy()
+            used = making & steprule.dithered(quarter, p_bits)
+            self.rho[first:first + columns] = np.where(used, dither.advance(words), words)
+            taps = np.arange(group, self.taps[name], GROUPS)
+            if not len(taps):
+                continue
+            if name == "echo":
+                rows = source[None, :] - taps[:, None]
+                regressors = self.symbols[rows, np.arange(PAIRS)]
+                signs = direction
+            else:
+                rows = source[PATH_VICTIM][None, :] - taps[:, None]
+                regressors = self.symbols[rows, PATH_AGGRESSOR]
+                signs = direction[PATH_VICTIM]
+            delta = signs * steprule.step(regressors, quarter, p_bits, words) * making
+            self._update(cycle + GROUP_LAND, name, slice(group, None, GROUPS), delta,
+                         ok and bool(self.symbol_ok[rows].all()))
 
     def _update(self, landing, name, rows, delta, ok):
         def apply():

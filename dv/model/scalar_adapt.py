@@ -20,6 +20,11 @@ def round_shift(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
+def quarter_log(value):
+    lead = value.bit_length() - 1
+    return 4 * lead + (4 * value >> lead) % 4
+
+
 def sgn(value):
     return 1 if value >= 0 else -1
 
@@ -188,6 +193,29 @@ class ScalarAdapt:
         self.rho = [(40503 * (i + 1)) % (1 << 20) for i in range(40)]
         self.ffe_rho = []
         self.dithered = {}
+
+        # monitor samples by the cycle C from which they are included
+        self.monitor_samples = {}
+        for j in range(self.count):
+            if self.state(self.t0[j] + 5) == sec("ST_CANCEL"):
+                self.monitor_samples.setdefault(self.t0[j] + 8, []).append(("cancel", j))
+        for n in range(self.count - self.pre):
+            taken = self.t0[n + self.pre] + 12
+            if self.state(taken) in (sec("ST_IDLE"), sec("ST_EQUALIZE"), sec("ST_EXCHANGE"), sec("ST_TRACK")):
+                self.monitor_samples.setdefault(taken + 3, []).append(("mse", n))
+        self.monitor_next = self.t0[0] if self.t0 else 0
+        self.monitor_values = ([0] * PAIRS, [0] * PAIRS, [0] * PAIRS)
+        # canceller step rule: W_p after each landing, as (landing cycle, four values)
+        self.weights = [(-1, [0] * PAIRS)]
+        self.weight_cycles = [-1]
+        self.capped = 0
+        self.gain_updates = 0
+        self.rule_shifts = []
+        self.init_spans = []
+        for number, (cycle, state) in enumerate(timeline):
+            if state == sec("ST_INIT"):
+                last = timeline[number + 1][0] - 1 if number + 1 < len(timeline) else NOT_YET
+                self.init_spans.append((cycle, last))
 
     # inputs and controls
 
@@ -453,38 +481,96 @@ class ScalarAdapt:
         self._monitors()
 
     def _monitors(self):
-        """M, Araw and Ares as shown in the cycle after the last one simulated.
+        self.mse, self.raw, self.res = self.monitors(self.end + 1)
+
+    def monitors(self, until):
+        """M, Araw and Ares as they stand in cycle until, taken in cycle order.
 
         A sample is included from cycle C, so it lands at the end of C - 1
         with LEAK as it stood in C - 2, and is dropped if C - 1 is INIT."""
-        landings = {}
-        pre = self.pre
+        assert until + 1 >= self.monitor_next, "monitors asked out of cycle order"
         leak_address = sec("REG_MSE_CFG")
-        for j in range(self.count):
-            taken = self.t0[j] + 5
-            if self.state(taken) == sec("ST_CANCEL"):
-                raw = [(2 * self.trimmed(j, p)) ** 2 for p in range(PAIRS)]
-                res = [v * v for v in self.residual(j)]
-                landings.setdefault(self.t0[j] + 8, []).append(("cancel", raw, res))
-        for n in range(self.count - pre):
-            taken = self.t0[n + pre] + 12
-            if self.state(taken) in (sec("ST_IDLE"), sec("ST_EQUALIZE"), sec("ST_EXCHANGE"), sec("ST_TRACK")):
-                squares = [e * e for e in self.decision(n)[2]]
-                landings.setdefault(taken + 3, []).append(("mse", squares, None))
-        mse, raw, res = [0] * PAIRS, [0] * PAIRS, [0] * PAIRS
-        for cycle in range(self.t0[0] if self.t0 else 0, self.end + 2):
+        mse, raw, res = self.monitor_values
+        for cycle in range(self.monitor_next, until + 1):
             if self.state(cycle) == sec("ST_INIT") or self.state(cycle - 1) == sec("ST_INIT"):
                 if self.state(cycle) == sec("ST_INIT"):
                     mse, raw, res = [0] * PAIRS, [0] * PAIRS, [0] * PAIRS
                 continue
             shift = self.bits(leak_address, 0, 4, cycle - 2)
-            for kind, first, second in landings.get(cycle, ()):
+            for kind, index in self.monitor_samples.get(cycle, ()):
                 if kind == "mse":
-                    mse = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(mse, first)]
+                    squares = [e * e for e in self.decision(index)[2]]
+                    mse = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(mse, squares)]
                 else:
-                    raw = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(raw, first)]
-                    res = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(res, second)]
-        self.mse, self.raw, self.res = mse, raw, res
+                    trimmed = [(2 * self.trimmed(index, p)) ** 2 for p in range(PAIRS)]
+                    squares = [v * v for v in self.residual(index)]
+                    raw = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(raw, trimmed)]
+                    res = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(res, squares)]
+        self.monitor_next = max(self.monitor_next, until + 1)
+        self.monitor_values = (mse, raw, res)
+        return mse, raw, res
+
+    # canceller step rule
+
+    def _init_before(self, cycle):
+        """The last cycle before this one whose state was INIT, or None."""
+        last = None
+        for first, end in self.init_spans:
+            if first <= cycle - 1:
+                last = min(end, cycle - 1)
+        return last
+
+    def weight(self, cycle):
+        """W_p of every pair as it stands in cycle."""
+        position = bisect.bisect_right(self.weight_cycles, cycle - 1) - 1
+        landed, values = self.weights[position]
+        cleared = self._init_before(cycle)
+        if cleared is not None and cleared >= landed:
+            return [0] * PAIRS
+        return values
+
+    def _add_weight(self, landing, powers):
+        cap = self.bits(sec("REG_W_CAP"), 0, 32, landing) << sec("RULE_CAP_SHIFT")
+        before = self.weight(landing)
+        values = []
+        for p, power in enumerate(powers):
+            whole, quarter = power >> 2, power & 3
+            increment = (256, 215, 181, 152)[quarter] << (sec("RULE_INC_TOP") - whole)
+            values.append(min(before[p] + increment, cap))
+            self.capped += before[p] + increment > cap
+        if self.state(landing) == sec("ST_INIT"):
+            values = [0] * PAIRS
+        assert landing > self.weight_cycles[-1], "W landings out of cycle order"
+        self.weights.append((landing, values))
+        self.weight_cycles.append(landing)
+
+    def _powers(self, decide):
+        """S_p from the monitors and the FFE main tap of G - 3, picked by the state of G."""
+        read = decide - sec("RULE_READ")
+        mse, _, res = self.monitors(read)
+        powers = []
+        for p in range(PAIRS):
+            if self.state(decide) == sec("ST_CANCEL"):
+                power = quarter_log(res[p]) - sec("RULE_CANCEL_BIAS") if res[p] else sec("RULE_S_MIN")
+            elif mse[p]:
+                main = max(abs(self._ffe_live_upper(self.pre, p, read)), 1)
+                power = quarter_log(mse[p]) - 2 * quarter_log(main) + sec("RULE_MSE_BIAS")
+            else:
+                power = sec("RULE_S_MIN")
+            powers.append(min(sec("RULE_S_MAX"), max(sec("RULE_S_MIN"), power)))
+        return powers
+
+    def _rule_shift(self, name, decide, power, weight):
+        table = self.shift(name, decide)
+        if table == STOP:
+            return None
+        if not weight:
+            return 4 * table
+        word = self.bits(sec("REG_STEP_OFFSET"), 0 if name == "echo" else 16, 10, decide - 1)
+        offset = word - 1024 if word >> 9 else word
+        rule = power // 2 + quarter_log(weight) - 4 * sec("RULE_W_FRAC") + offset
+        shift = max(4 * table, rule)
+        return shift if shift // 4 < STOP else None
 
     def _events(self):
         events = []
@@ -616,13 +702,19 @@ class ScalarAdapt:
         if not self._adapting(decide):
             return
         pre = self.pre
+        # gain gears: the FFE main tap alone
+        gain = self.state(decide) == sec("ST_EQUALIZE") and \
+            self.gear(decide) < self.bits(sec("REG_GEAR_LEN_1"), sec("GAIN_GEARS_LSB"), 3, decide)
         shift = self.shift("ffe", decide)
+        self.gain_updates += gain and shift != STOP
         if shift != STOP:
             deltas = {}
-            for k in range(self.taps["ffe"]):
+            for k in [pre] if gain else range(self.taps["ffe"]):
                 for p in range(PAIRS):
                     deltas[(k, p)] = -sgn(errors[p]) * self.ffe_step(m + pre - k, p)
             self._update(decide + 1, "ffe", deltas)
+        if gain:
+            return
         shift = self.shift("dfe", decide)
         if shift != STOP and not self.thp:
             deltas = {}
@@ -681,6 +773,13 @@ class ScalarAdapt:
         else:
             error = self.decision(j)[2]
         group = j % sec("UPDATE_GROUPS")
+        powers = self._powers(decide)
+        weights = self.weight(decide - sec("RULE_READ"))
+        if self.shift("echo", decide) != STOP:
+            self._add_weight(decide + 1, powers)
+        if self.bits(sec("REG_STEP_RULE"), 0, 1, decide):
+            self._rule_cancel(decide, j, error, group, powers, weights)
+            return
         for name in ("echo", "next"):
             shift = self.shift(name, decide)
             if shift == STOP:
@@ -697,6 +796,33 @@ class ScalarAdapt:
                         regressor = self.transmit(depth - k, q)
                         deltas[(k, row)] = sgn(error[p]) * step(regressor, shift, p_bits, rho[row])
             self._update(decide + 3, name, deltas)
+
+    def _rule_cancel(self, decide, j, error, group, powers, weights):
+        p_bits = 12 if self.thp else 17
+        shifts = {}
+        for name in ("echo", "next"):
+            shifts[name] = [self._rule_shift(name, decide, powers[p], weights[p]) for p in range(PAIRS)]
+            deltas = {}
+            first = 0 if name == "echo" else 4
+            for p in range(PAIRS):
+                shift = shifts[name][p]
+                if shift is None:
+                    continue
+                whole, scale = shift // 4 + 3, (8, 7, 6, 5)[shift % 4]
+                depth = j - sec("ALIGN_OFFSET") - self.align[p]
+                sources = [p] if name == "echo" else AGGRESSORS[p]
+                for s, q in enumerate(sources):
+                    row = p if name == "echo" else 3 * p + s
+                    rho = self.rho[first + row]
+                    if whole > p_bits:
+                        self.dithered[first] = self.dithered.get(first, 0) + 1
+                        self.rho[first + row] = lfsr(rho)
+                    for k in range(group, self.taps[name], sec("UPDATE_GROUPS")):
+                        regressor = scale * self.transmit(depth - k, q)
+                        deltas[(k, row)] = sgn(error[p]) * step(regressor, whole, p_bits, rho)
+            if deltas:
+                self._update(decide + 3, name, deltas)
+        self.rule_shifts.append((decide, powers, weights, shifts["echo"], shifts["next"]))
 
     def _ffe_live_upper(self, tap, row, cycle):
         """Upper 18 bits of a live FFE coefficient as it stands in cycle, taps past the

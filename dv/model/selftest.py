@@ -18,7 +18,7 @@ from .params import AGGRESSORS, PAIRS, ROOT, Build, sec
 from .regs import FFE_INIT_RESET, OKAY, SLVERR, RegisterFile
 from .sec_model import Datapath, Segment, random_coefficients, level
 from .trace import Trace, TraceError, format_trace, parse
-from . import selftest_adapt, selftest_startup
+from . import selftest_adapt, selftest_startup, selftest_steprule
 
 CASES = ROOT / "dv" / "tests" / "cases"
 
@@ -735,7 +735,8 @@ def test_speed(out):
 TESTS = {"speed": test_speed, "units": test_units, "float": test_float, "checker": test_checker, "regs": test_regs,
          "mmse": test_mmse, "cases": test_cases, "train": selftest_adapt.test_train,
          "adapt": selftest_adapt.test_adapt, "filtered": selftest_adapt.test_filtered,
-         "twin": selftest_adapt.test_twin, "startup": selftest_startup.test_startup}
+         "twin": selftest_adapt.test_twin, "startup": selftest_startup.test_startup,
+         "steprule": selftest_steprule.test_steprule}
 
 
 def main(argv=None):

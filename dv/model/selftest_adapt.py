@@ -859,8 +859,11 @@ def hold_word(value, source):
     return value & 0x3FFFF | 1 << 31 | source << 30
 
 
-def random_adapting_trace(build, rng, rate, master, count=2600):
-    """A run that trains with random steps, freezes from every source, restarts and swaps."""
+def random_adapting_trace(build, rng, rate, master, count=2600, rule=None):
+    """A run that trains with random steps, freezes from every source, restarts and swaps.
+
+    With rule (a random generator of its own) the canceller step rule is on, its
+    offsets and W cap changed in mid-run."""
     trace = new_trace(build)
     step = 2 if rate == 200 else 1
     filtered = int(rng.integers(0, 2))
@@ -871,6 +874,8 @@ def random_adapting_trace(build, rng, rate, master, count=2600):
     items = [(CTRL, ctrl_word(RATE=rate == 200, MASTER=master, FILTERED=filtered)),
              (sec("REG_CANCEL_LEN"), int(rng.integers(400, 450))),
              (sec("REG_EQUALIZE_LEN"), int(rng.integers(150, 250))), (GEAR_LEN_ADDRESSES[0], int(rng.integers(100, 150))),
+             # one gain gear of 60 beats, then the other taps join
+             (GEAR_LEN_ADDRESSES[1], 60 | 1 << sec("GAIN_GEARS_LSB")),
              (sec("REG_CANCEL_CHECK"), 0), (sec("REG_MSE_EQ"), 0xFFFFFF), (sec("REG_MSE_DIV"), 0xFFFFFF),
              (sec("REG_MSE_CFG"), int(rng.integers(6, 9))),
              (sec("REG_CLIP_CFG"), 200 | int(rng.integers(1, 12)) << 16),
@@ -942,6 +947,18 @@ def random_adapting_trace(build, rng, rate, master, count=2600):
         return cycle
 
     add_writes(trace, free(5), [(REG_FFE_INIT, int(rng.integers(0x0800, 0x9000)))])
+    if rule is not None:
+        def rule_at(low, high):
+            scale = count / 2600
+            return int(cycles[int(rule.integers(int(low * scale), int(high * scale)))])
+
+        add_writes(trace, free(6), [(sec("REG_STEP_RULE"), 1)])
+        for low, high in ((0, 300), (300, 1200), (1200, 2400)):
+            offsets = [int(v) & 0x3FF for v in rule.integers(-80, 60, 2)]
+            add_writes(trace, free(rule_at(low, high)), [(sec("REG_STEP_OFFSET"), offsets[0] | offsets[1] << 16)])
+        # a cap low enough to be reached, then one far above every W
+        add_writes(trace, free(rule_at(200, 1000)), [(sec("REG_W_CAP"), int(rule.integers(1, 64)))])
+        add_writes(trace, free(rule_at(1000, 1600)), [(sec("REG_W_CAP"), 0xFFFFFFFF)])
     add_writes(trace, free(at(1900, 2150)), [(REG_FFE_INIT, int(rng.integers(0x0800, 0x9000)))])
     for _ in range(3):
         add_writes(trace, free(at(300, 2400)), [(REG_FILT_CFG, int(rng.integers(0, 16)))])
@@ -1038,18 +1055,36 @@ def test_adapt(out):
     dithered = set()
     keeps = 0
     thp = SMALL.with_params(thp=1)
+    rules = {9: 3, 10: 6}
+    rule_stats = dict(stopped=0, capped=0, fractions=set(), states=set())
+    gain_updates = 0
     for seed, rate, master, build in ((1, 400, 1, SMALL), (2, 200, 0, SMALL), (3, 400, 0, SMALL), (4, 200, 1, SMALL),
-                                      (5, 400, 1, thp), (6, 200, 0, thp), (7, 400, 1, thp), (8, 200, 1, thp)):
-        rng = np.random.default_rng(100 + seed)
+                                      (5, 400, 1, thp), (6, 200, 0, thp), (7, 400, 1, thp), (8, 200, 1, thp),
+                                      (9, 400, 0, SMALL), (10, 200, 0, thp)):
+        # runs 9 and 10 repeat runs 3 and 6 with the canceller step rule on
+        rng = np.random.default_rng(100 + rules.get(seed, seed))
+        rule = np.random.default_rng(200 + seed) if seed in rules else None
         # the slave at 200 MBd runs long enough after its restart for the loop to lock
         count = 14000 if (seed, rate) == (2, 200) else 2600
-        if seed >= 7:
+        if seed in (7, 8):
             trace, x, txsym, cycles = random_track_trace(build, rng, rate, master, 4200)
         else:
-            trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master, count)
-        label = f"run {seed} at {rate} MBd" + (" (THP)" if build.thp else "")
+            trace, x, txsym, cycles = random_adapting_trace(build, rng, rate, master, count, rule)
+        label = f"run {seed} at {rate} MBd" + (" (THP)" if build.thp else "") + (" (step rule)" if rule else "")
         states, reference = compare_with_reference(trace, build, x, txsym, cycles, out, label)
-        if seed >= 7:
+        if seed in rules:
+            rule_updates = reference.rule_shifts
+            shifts = [s for _, _, _, echo, nxt in rule_updates for s in echo + nxt]
+            stopped = sum(s is None for s in shifts)
+            print(f"{label}: {len(rule_updates)} updates by the rule, quarter-bit shifts "
+                  f"{min(s for s in shifts if s is not None)} to {max(s for s in shifts if s is not None)}, "
+                  f"{stopped} stopped by the rule, {reference.capped} additions at the W cap", file=out)
+            expect(len(rule_updates) > 500, f"{label}: the rule made too few updates")
+            rule_stats["stopped"] += stopped
+            rule_stats["capped"] += reference.capped
+            rule_stats["fractions"] |= {s % 4 for s in shifts if s is not None}
+            rule_stats["states"] |= {reference.state(c) for c, *_ in rule_updates}
+        if seed in (7, 8):
             track_fext = reference.track_fext
             track = [n for n in range(len(reference.rebuilt_values))
                      if reference.state(reference.t0[n + build.ffe_pre] + 10) == TRACK]
@@ -1062,12 +1097,16 @@ def test_adapt(out):
         holds += reference.holds
         dithered.update(reference.dithered)
         keeps += reference.keeps
+        gain_updates += reference.gain_updates
     # echo, NEXT, FEXT, FFE and DFE by their first word
     expect({0, 4, 16, 28, 32} <= dithered, f"some updaters never used their dither word: {sorted(dithered)}")
     expect({CANCEL, EQUALIZE, TRACK} <= seen_states, f"the runs never adapted in every state: {seen_states}")
     expect(frozen == {"FREEZE", "swap", "reset_req", "clip"}, f"freeze sources seen: {sorted(frozen)}")
     expect(holds > 0, "the first precursor hold never acted")
     expect(keeps > 0, "no hold kept the tap's own live value")
+    expect(gain_updates > 0, "no FFE update was made in a gain gear")
+    expect(rule_stats["stopped"] and rule_stats["capped"] and rule_stats["fractions"] == {0, 1, 2, 3} and
+           rule_stats["states"] == {CANCEL, EQUALIZE, TRACK}, f"the step rule runs left cases out: {rule_stats}")
 
 
 # model_filtered: the canceller gradient through the FFE
