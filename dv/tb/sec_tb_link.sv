@@ -430,6 +430,7 @@ module sec_tb_link #(
         side[MASTER].u_adc.LATENCY;
     ctrl[`SEC_CTRL_RATE] = (line_rate == 200);
     ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
+    if ($test$plusargs("step_rule")) mm_write(port, `SEC_REG_STEP_RULE, 32'h1);
     if (plain_setup) begin
       mm_write(port, `SEC_REG_CTRL, ctrl);
       return;

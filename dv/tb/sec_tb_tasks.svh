@@ -321,6 +321,8 @@ task automatic test_begin(string trace_path);
   apply_reset(16);
   u_decision_sink.clear();
   u_txdac_sink.clear();
+  // +step_rule runs the test with the canceller step rule on
+  if ($test$plusargs("step_rule")) mm_write(`SEC_REG_STEP_RULE, 32'h1);
 endtask
 
 task automatic test_end(string name);

@@ -41,7 +41,7 @@ $(addprefix test-,$(TOP_TESTS)): test-%: | $(TB_OUT)
 	    $(MAKE) --no-print-directory $(TB_OUT)/$(call tb_size,$*)/Vsec_tb
 	@rm -f $(TB_OUT)/$*.trace
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call tb_size,$*)/Vsec_tb +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call tb_extra,$*)
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call tb_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
 

@@ -23,7 +23,7 @@ $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	@flock $(TB_OUT)/thp_small.lock $(MAKE) --no-print-directory $(TB_OUT)/thp_small/Vsec_tb
 	@rm -f $(TB_OUT)/$*.trace
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/thp_small/Vsec_tb +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call thp_extra,$*)
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call thp_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
 	$(if $(filter top_thp_fext_wrap,$*),$(PYTHON) -m dv.model.thp_folded $(TB_OUT)/$*.trace)
