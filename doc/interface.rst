@@ -846,8 +846,9 @@ Start-up sequence
        adaptation
    * - 4
      - EQUALIZE
-     - partner sends PAM2, the slicer decides PAM2, FFE, DFE and FEXT adapt,
-       cancellers track, the timing loop acquires in slave mode
+     - partner sends PAM2, the slicer decides PAM2, the FFE main tap alone
+       adapts in the gain gears, then FFE, DFE and FEXT adapt, cancellers
+       track, the timing loop acquires in slave mode
    * - 5
      - TRACK
      - PAM16 (modulo PAM16 in the THP build), everything tracks
@@ -892,6 +893,11 @@ example, with L = 1,024 gear 1 starts at beat 1,024, gear 2 at 3,072 and gear
 7 at 130,048. A later write to ``GEAR_LEN_h`` acts from the next phase with
 that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET,
 EXCHANGE) keep gear 0.
+
+The gears of EQUALIZE below ``GEAR_LEN_1.GAIN_GEARS`` are its gain gears, in
+which only the FFE main tap adapts and the timing loop waits (see `Which
+classes run`_ and `Phase detector`_). With the reset values the gain gear is
+gear 0, the first 1,024 beats of EQUALIZE.
 
 In the THP build the partner precodes with the training feedback set as it
 stands at the end of EQUALIZE, and nothing refines it in TRACK. Software that
@@ -1315,6 +1321,32 @@ regressor holds that sample when HOLDOFF is at least 32. While a snapshot
 is captured, updates of the captured pair's echo are dropped as
 `Diagnostics packets`_ gives.
 
+EQUALIZE starts by acquiring the gain, so that the PAM2 soft values of every
+cable sit at their levels before the other equalizer taps move. An update
+whose decision cycle has the state EQUALIZE and a gear below
+``GEAR_LEN_1.GAIN_GEARS`` (both as they stand in that cycle) is restricted
+as follows:
+
+* an FFE update changes the main tap (tap ``FFE_PRE``) as usual and leaves
+  every other FFE tap of the pair as it is,
+* DFE, training feedback and FEXT updates are not made,
+* echo and NEXT updates follow their step table as usual.
+
+A tap left alone or an update not made sets no overflow bit, and the DFE,
+training feedback and FEXT dither words do not advance for it. The FFE still forms and dithers its
+steps as `Steps`_ and `Dither`_ give, because step forming does not depend on
+the tap. INIT, the first precursor hold and a swap act on every tap as
+usual. With GAIN_GEARS at 0 no gear is a gain gear and every class runs as
+its step table gives. With ``GEAR_LEN_1.LEN`` at 0 EQUALIZE keeps gear 0, so
+any GAIN_GEARS above 0 keeps the whole phase in the gain gears.
+
+We need the gain gears because a fixed ``FFE_INIT`` cannot suit every
+cable. The long cable at 400 MBd needs about twice the main tap of the short
+one, and with a soft value far under its level the error sign follows the
+decision, which drives the first feedback tap the wrong way and keeps the
+eye shut. ``FFE_INIT`` still sets the main tap's starting value, and software
+that programs one suited to its cable can write GAIN_GEARS 0.
+
 While the timing loop runs, the first precursor tap (tap ``FFE_PRE - 1``)
 of every pair is held. Without that constraint the FFE re-centres itself on
 any phase, the Mueller-Muller average returns to zero wherever the phase has
@@ -1332,13 +1364,16 @@ slides its main tap into the precursor taps, with the loop following.
 
 So, with ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` set (the reset
 values), the loop keeps the phase still in EQUALIZE until the eye has been
-open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row (see `Phase
-detector`_). Every FFE tap adapts freely until then, at the start phase,
+open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row after the gain gears
+(see `Phase detector`_). Every FFE tap adapts freely until then, at the start phase,
 and the hold takes the tap's own value at the first decision the loop
-takes. The phase then moves only as far as the held tap allows. With
+takes. The phase then moves only as far as the held tap allows. Every eye
+counts as closed in the gain gears, so the wait starts only after them and
+the hold never takes the zero that INIT leaves in the precursor while only
+the main tap adapts. With
 ``SOURCE`` clear the tap is held from the first cycle of EQUALIZE and with
 ``ENABLE`` clear it is never held, so there is nothing to wait for, and the
-loop moves the phase from the first open eye. That also lets it follow a
+loop moves the phase from the first open eye after the gain gears. That also lets it follow a
 frequency offset from the start, where the wait would let the phase drift
 (about 52 codes over 4,096 symbols at 100 ppm).
 
@@ -1520,7 +1555,10 @@ eye of decision n is also closed unless the state was EQUALIZE in cycle
 constellation. The few decisions sliced on PAM16 just before EQUALIZE lie
 within a level of their decisions whatever the equalizers do, so without
 this rule they would start the loop at the first beat of EQUALIZE, on an
-FFE that has not begun to adapt. A decision with a
+FFE that has not begun to adapt. The eye is closed as well while the gear
+of cycle U is below ``GEAR_LEN_1.GAIN_GEARS`` of cycle U and the state of U
+is EQUALIZE (the gain gears), whatever the soft values, so E and C stay 0
+and the loop takes no decision until the gain gears have ended. A decision with a
 closed eye moves nothing and is not counted, apart from clearing C and E. With no pair set every eye is
 open and z is 0. The example above is open, and a d(n) of 512 on any selected
 pair would close it. TRACK judges every decision.
@@ -1536,6 +1574,11 @@ as a taken one would (see `Lock detector`_) but leaves P, T and I alone.
 So a slave whose eye first opens in beat n keeps its phase to beat
 n + 4096 at the earliest, and any closed eye on the way restarts the wait.
 EXCHANGE and TRACK take every decision they judge.
+
+The gain gears keep the loop still because the eye of a short cable can
+open on the main tap alone, before the other FFE taps have moved. A wait
+counted there would end with the first precursor still at INIT's zero, and
+the hold would keep it there.
 
 We need the gate because the FFE enters EQUALIZE at unity on its main tap,
 where the soft values are many levels too large or saturated, and the
@@ -1583,7 +1626,8 @@ decision n from cycle U + 1.
      - ``T0(n + 8) + SEC_TIMING_PAIRS_READ`` (13) for decision n
    * - ``TIMING_CFG.KP_SHIFT``
      - U - 1
-   * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``
+   * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``,
+       ``GEAR_LEN_1.GAIN_GEARS``, the gear
      - U
    * - ``CTRL.MASTER``, ``train_state``, ``PHASE_CFG.MASTER_CODE``,
        ``LOCK_CFG.WINDOW``
@@ -2424,6 +2468,14 @@ ignore writes.
      - RW
      - 00400
      - beats of gear 0 in EQUALIZE
+   * -
+     -
+     - 26:24
+     - GAIN_GEARS
+     - RW
+     - 1
+     - EQUALIZE gears below this are gain gears, in which only the FFE main
+       tap adapts
    * - 0x04C
      - GEAR_LEN_2
      - 19:0
@@ -2853,6 +2905,12 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe, sec_slicer
      - G + 1 = ``T0(m + 8) + 13``
      - in-place update enable per pair, ``negative`` set to subtract Δ
+   * - ``ffe_upd_main``
+     - sec_adapt
+     - sec_ffe
+     - G + 1 = ``T0(m + 8) + 13``
+     - with ``ffe_upd_en``, only tap ``FFE_PRE`` takes the update (gain
+       gears)
    * - ``ffe_shift``
      - sec_adapt
      - sec_ffe
@@ -2901,6 +2959,12 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_timing
      - as held
      - state(t) and ``CTRL.MASTER``, which together give run(t)
+   * - ``train_gear``, ``cfg_gain_gears``
+     - sec_train, sec_csr
+     - sec_adapt, sec_timing
+     - as held
+     - the gear of cycle t and ``GEAR_LEN_1.GAIN_GEARS``, which give the gain
+       gears
    * - ``phase_code``
      - sec_timing
      - port, sec_csr
@@ -2950,7 +3014,8 @@ index j is the decision index less 23.
 
 An FFE update enabled in cycle ``T0(m + 8) + 13`` changes tap k by the step
 formed from residual ``m + 8 - k`` when it passed the broadcast register,
-with the shift presented in that cycle. ``ffe_init`` takes precedence over
+with the shift presented in that cycle. With ``ffe_upd_main`` set in that
+cycle only tap ``FFE_PRE`` changes. ``ffe_init`` takes precedence over
 ``ffe_hold_en``, which takes precedence over an exchange, which takes
 precedence over an update. FFE tap k exchanges its banks at the end of cycle
 ``T0(M + SEC_FFE_PRE - 1 - k) + 6``.

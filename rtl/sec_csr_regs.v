@@ -256,9 +256,9 @@ module sec_csr_regs #(
       if (number >= SLOT_DELAY0 && number < SLOT_DELAY0 + PAIRS) slot_mask = 32'h0000_3F1F;
       if (number == SLOT_CLIP_CFG) slot_mask = 32'hFFFF_01FF;
       if (number == SLOT_CANCEL_LEN || number == SLOT_EQUALIZE_LEN || number == SLOT_GEAR_LEN_0 ||
-          number == SLOT_GEAR_LEN_1 || number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT ||
-          number == SLOT_LOCK_LIMIT)
+          number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT || number == SLOT_LOCK_LIMIT)
         slot_mask = 32'h000F_FFFF;
+      if (number == SLOT_GEAR_LEN_1) slot_mask = 32'h070F_FFFF;
       if (number == SLOT_CANCEL_CHECK) slot_mask = 32'h0000_001F;
       if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV) slot_mask = 32'h00FF_FFFF;
       if (number == SLOT_MSE_CFG) slot_mask = 32'h0000_000F;
