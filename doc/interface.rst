@@ -897,7 +897,9 @@ EXCHANGE) keep gear 0.
 The gears of EQUALIZE below ``GEAR_LEN_1.GAIN_GEARS`` are its gain gears, in
 which only the FFE main tap adapts and the timing loop waits (see `Which
 classes run`_ and `Phase detector`_). With the reset values the gain gear is
-gear 0, the first 1,024 beats of EQUALIZE.
+gear 0, the first 1,024 beats of EQUALIZE. GAIN_GEARS shares its word with
+``GEAR_LEN_1.LEN``, so software that writes the gear length writes GAIN_GEARS
+with it and keeps its value in bits 26:24.
 
 In the THP build the partner precodes with the training feedback set as it
 stands at the end of EQUALIZE, and nothing refines it in TRACK. Software that
