@@ -44,6 +44,7 @@ module sec_adapt #(
 
     input wire [`SEC_STATE_W-1:0] train_state,
     input wire [ `SEC_GEAR_W-1:0] train_gear,
+    input wire [ `SEC_GEAR_W-1:0] cfg_gain_gears,
     input wire                    init_start,
 
     input wire                  ing_valid,
@@ -96,6 +97,7 @@ module sec_adapt #(
 
     // In-place updates and initialization
     output wire [`SEC_PAIRS-1:0] ffe_upd_en,
+    output wire                  ffe_upd_main,
     output wire [`SEC_PAIRS-1:0] ffe_upd_negative,
     output wire [           4:0] ffe_shift,
     output wire                  ffe_hold_en,
@@ -184,6 +186,7 @@ module sec_adapt #(
       .diag_hold       (diag_hold),
       .train_state     (train_state),
       .train_gear      (train_gear),
+      .cfg_gain_gears  (cfg_gain_gears),
       .init_start      (init_start),
       .ing_valid       (ing_valid),
       .ing_clip        (ing_clip),
@@ -211,6 +214,7 @@ module sec_adapt #(
       .init_clear      (init_clear),
       .init_pulse      (init_pulse),
       .ffe_upd_en      (ffe_enable),
+      .ffe_upd_main    (ffe_upd_main),
       .ffe_upd_negative(ffe_upd_negative),
       .ffe_shift       (ffe_shift),
       .ffe_hold_en     (ffe_hold_en),

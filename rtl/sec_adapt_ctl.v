@@ -3,11 +3,13 @@
 
 // We decide every update from the controls of its decision cycle: the state
 // row and gear pick a shift per class, and the freeze sources, the clip hold
-// count and diag_hold gate it. FEXT, FFE and DFE decide in the cycle the
-// slicer error arrives and the cancellers three cycles later. The INIT
-// schedule, the FFE hold and the capture index are kept here too. With
-// REBUILD set (THP build) the FEXT regressors of lags from 4 on are the
-// rebuilt operand o and lags 2 and 3 take 32 u on the same point.
+// count and diag_hold gate it. In the gain gears of EQUALIZE only the FFE
+// main tap adapts, so FEXT and DFE stop and the FFE update is marked for the
+// main tap. FEXT, FFE and DFE decide in the cycle the slicer error arrives
+// and the cancellers three cycles later. The INIT schedule, the FFE hold and
+// the capture index are kept here too. With REBUILD set (THP build) the FEXT
+// regressors of lags from 4 on are the rebuilt operand o and lags 2 and 3
+// take 32 u on the same point.
 module sec_adapt_ctl #(
     parameter DEC_W   = `SEC_LEVEL_W,
     parameter REBUILD = 0
@@ -30,6 +32,7 @@ module sec_adapt_ctl #(
 
     input wire [`SEC_STATE_W-1:0] train_state,
     input wire [ `SEC_GEAR_W-1:0] train_gear,
+    input wire [ `SEC_GEAR_W-1:0] cfg_gain_gears,
     input wire                    init_start,
 
     input wire                  ing_valid,
@@ -72,6 +75,7 @@ module sec_adapt_ctl #(
 
     // FFE and DFE
     output wire [`SEC_PAIRS-1:0] ffe_upd_en,
+    output wire                  ffe_upd_main,
     output wire [`SEC_PAIRS-1:0] ffe_upd_negative,
     output wire [           4:0] ffe_shift,
     output wire                  ffe_hold_en,
@@ -139,6 +143,9 @@ module sec_adapt_ctl #(
   reg [CLASSES*5-1:0] class_shift;
   reg [CLASSES-1:0] class_run;
 
+  // Gain gears
+  wire gain_gear = (train_state == `SEC_ST_EQUALIZE) && (train_gear < cfg_gain_gears);
+
   // Freeze
   reg [15:0] clip_count_reg;
   reg [15:0] clip_count_next;
@@ -160,6 +167,10 @@ module sec_adapt_ctl #(
       step_word = cfg_step[32*(2*(3*c+{30'd0, row})+{31'd0, train_gear[2]})+:32];
       class_shift[5*c+:5] = row_valid ? step_word[8*train_gear[1:0]+:5] : STOP;
       class_run[c] = adapting && (class_shift[5*c+:5] != STOP);
+    end
+    if (gain_gear) begin
+      class_run[CLASS_FEXT] = 1'b0;
+      class_run[CLASS_DFE]  = 1'b0;
     end
   end
 
@@ -221,6 +232,7 @@ module sec_adapt_ctl #(
 
   // FFE and DFE
   reg [PAIRS-1:0] ffe_upd_en_reg;
+  reg ffe_upd_main_reg;
   reg [PAIRS-1:0] ffe_upd_negative_reg;
   reg [4:0] ffe_shift_reg;
   reg ffe_hold_en_reg;
@@ -317,6 +329,7 @@ module sec_adapt_ctl #(
       fext_decided_reg   <= {PAIRS{1'b0}};
       fext_update_reg    <= {PAIRS{1'b0}};
       ffe_upd_en_reg     <= {PAIRS{1'b0}};
+      ffe_upd_main_reg   <= 1'b0;
       dfe_upd_en_reg     <= {PAIRS{1'b0}};
       ffe_hold_en_reg    <= 1'b0;
       ffe_hold_keep_reg  <= 1'b0;
@@ -343,6 +356,7 @@ module sec_adapt_ctl #(
       fext_decided_reg <= {PAIRS{slc_valid && class_run[CLASS_FEXT]}};
       fext_update_reg <= fext_decided_reg;
       ffe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_FFE]}};
+      ffe_upd_main_reg <= gain_gear;
       dfe_upd_en_reg <= {PAIRS{slc_valid && class_run[CLASS_DFE]}};
 
       // With SOURCE set the tap adapts until the loop settles
@@ -407,6 +421,7 @@ module sec_adapt_ctl #(
   assign init_pulse       = init_pulse_reg;
 
   assign ffe_upd_en       = ffe_upd_en_reg;
+  assign ffe_upd_main     = ffe_upd_main_reg;
   assign ffe_upd_negative = ffe_upd_negative_reg;
   assign ffe_shift        = ffe_shift_reg;
   assign ffe_hold_en      = ffe_hold_en_reg;

@@ -75,6 +75,7 @@ module sec_csr_regs #(
     output wire [                        19:0] cfg_cancel_len,
     output wire [                        19:0] cfg_equalize_len,
     output wire [                        59:0] cfg_gear_len,
+    output wire [             `SEC_GEAR_W-1:0] cfg_gain_gears,
     output wire [                         4:0] cfg_cancel_check,
     output wire [                        23:0] cfg_mse_eq,
     output wire [                        23:0] cfg_mse_div,
@@ -487,6 +488,7 @@ module sec_csr_regs #(
   assign cfg_gear_len = {
     rw_reg[SLOT_GEAR_LEN_2][19:0], rw_reg[SLOT_GEAR_LEN_1][19:0], rw_reg[SLOT_GEAR_LEN_0][19:0]
   };
+  assign cfg_gain_gears = rw_reg[SLOT_GEAR_LEN_1][`SEC_GAIN_GEARS_LSB+:`SEC_GEAR_W];
   assign cfg_cancel_check = rw_reg[SLOT_CANCEL_CHECK][4:0];
   assign cfg_mse_eq = rw_reg[SLOT_MSE_EQ][23:0];
   assign cfg_mse_div = rw_reg[SLOT_MSE_DIV][23:0];

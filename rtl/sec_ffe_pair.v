@@ -24,6 +24,7 @@ module sec_ffe_pair #(
     input  wire                         hist_valid,
     input  wire [             TAPS-1:0] exchange,
     input  wire                         upd_en,
+    input  wire                         upd_main,
     input  wire                         upd_negative,
     input  wire [                  4:0] upd_shift,
     input  wire                         hold_en,
@@ -213,6 +214,7 @@ module sec_ffe_pair #(
       wire [  UPD_W-1:0] base;
       wire [  UPD_W-1:0] partial;
       wire [  UPD_W-1:0] sum;
+      wire               tap_upd = upd_en && ((k == PRE) || !upd_main);
 
       if (k == 0) begin : g_newest
         assign step        = delay_reg[HIST_DELAY-1];
@@ -236,7 +238,7 @@ module sec_ffe_pair #(
           live_next = hold_keep ? live_reg : {hold_value, {GUARD_W{1'b0}}};
         end else if (exchange[k]) begin
           live_next = {shadow_reg, {GUARD_W{1'b0}}};
-        end else if (upd_en) begin
+        end else if (tap_upd) begin
           if (sat) begin
             live_next = {sum[UPD_W-1], {(LIVE_W - 1) {~sum[UPD_W-1]}}};
           end else begin
@@ -301,7 +303,7 @@ module sec_ffe_pair #(
         assign chain_bus[k] = chain_reg;
       end
 
-      assign tap_sat[k] = upd_en && sat && !init_en && !(hold_en && (k == PRE - 1)) && !exchange[k];
+      assign tap_sat[k] = tap_upd && sat && !init_en && !(hold_en && (k == PRE - 1)) && !exchange[k];
       assign live_flat[k*COEF_W+:COEF_W] = live_reg[LIVE_W-1:GUARD_W];
       assign live_q[k*Q_W+:Q_W] = filt_q_reg;
       assign shadow_flat[k*COEF_W+:COEF_W] = shadow_reg;

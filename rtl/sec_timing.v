@@ -5,10 +5,10 @@
 // phase_code. In EQUALIZE a beat moves the phase only while the eye is open,
 // with every selected pair within two levels of its decisions, and, while the
 // first precursor hold waits for the loop, only once the eye has stayed open
-// for the lock wait. Lock needs a leaky average of the
-// detector that stayed inside LOCK_CFG.WINDOW, with the eye open, for the
-// whole wait and an integral term below the frequency limit, so a loop whose
-// phase keeps turning cannot claim it.
+// for the lock wait. The gain gears of EQUALIZE count as a closed eye. Lock
+// needs a leaky average of the detector that stayed inside LOCK_CFG.WINDOW,
+// with the eye open, for the whole wait and an integral term below the
+// frequency limit, so a loop whose phase keeps turning cannot claim it.
 
 `include "sec_defs.vh"
 
@@ -26,6 +26,8 @@ module sec_timing #(
     input wire [`SEC_TIMING_WINDOW_W-1:0] cfg_lock_window,
     input wire                            cfg_hold_live,
     input wire [        `SEC_STATE_W-1:0] train_state,
+    input wire [         `SEC_GEAR_W-1:0] train_gear,
+    input wire [         `SEC_GEAR_W-1:0] cfg_gain_gears,
 
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
     input wire                                                              slc_valid,
@@ -212,10 +214,14 @@ module sec_timing #(
     else equalize_hist_reg <= {equalize_hist_reg[EQ_DELAY-2:0], train_state == ST_EQUALIZE};
   end
 
-  // Only EQUALIZE checks the eye
+  // Only EQUALIZE checks the eye. While only the FFE main tap adapts, the eye
+  // of a short cable can open with the first precursor still at INIT's zero,
+  // so the gain gears keep it closed and the wait starts after them.
   wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
-  wire judge = loop_valid_reg && run && (eye_open || train_state == ST_TRACK);
-  wire closed = loop_valid_reg && run && !eye_open;
+  wire gain_gear = (train_state == ST_EQUALIZE) && (train_gear < cfg_gain_gears);
+  wire eye_counted = eye_open && !gain_gear;
+  wire judge = loop_valid_reg && run && (eye_counted || train_state == ST_TRACK);
+  wire closed = loop_valid_reg && run && !eye_counted;
 
   // Open eyes in a row. While the first precursor hold waits to take its
   // live value, the phase stays put in EQUALIZE until LOCK_WAIT of them have
@@ -229,7 +235,7 @@ module sec_timing #(
 
   always @(posedge clk) begin
     if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
-    else if (loop_valid_reg && !eye_open) open_count_reg <= {COUNT_W{1'b0}};
+    else if (loop_valid_reg && !eye_counted) open_count_reg <= {COUNT_W{1'b0}};
     else if (loop_valid_reg && !open_full) open_count_reg <= open_count_reg + 1'b1;
   end
 

@@ -95,6 +95,7 @@ module sec_top #(
   wire [19:0] cfg_cancel_len;
   wire [19:0] cfg_equalize_len;
   wire [59:0] cfg_gear_len;
+  wire [`SEC_GEAR_W-1:0] cfg_gain_gears;
   wire [4:0] cfg_cancel_check;
   wire [23:0] cfg_mse_eq;
   wire [23:0] cfg_mse_div;
@@ -216,6 +217,7 @@ module sec_top #(
   wire [2:0] rgr_group;
   wire [5:0] rgr_lag;
   wire [PAIRS-1:0] ffe_upd_en;
+  wire ffe_upd_main;
   wire [PAIRS-1:0] ffe_upd_negative;
   wire [4:0] ffe_shift;
   wire ffe_hold_en;
@@ -308,6 +310,7 @@ module sec_top #(
       .cfg_cancel_len         (cfg_cancel_len),
       .cfg_equalize_len       (cfg_equalize_len),
       .cfg_gear_len           (cfg_gear_len),
+      .cfg_gain_gears         (cfg_gain_gears),
       .cfg_cancel_check       (cfg_cancel_check),
       .cfg_mse_eq             (cfg_mse_eq),
       .cfg_mse_div            (cfg_mse_div),
@@ -511,6 +514,7 @@ module sec_top #(
       .coef_rd_bank (coef_rd_bank),
       .coef_rd_addr (coef_rd_addr),
       .upd_en       (ffe_upd_en),
+      .upd_main     (ffe_upd_main),
       .upd_negative (ffe_upd_negative),
       .upd_shift    (ffe_shift),
       .hold_en      (ffe_hold_en),
@@ -700,6 +704,7 @@ module sec_top #(
       .diag_hold        (diag_hold),
       .train_state      (train_state),
       .train_gear       (train_gear),
+      .cfg_gain_gears   (cfg_gain_gears),
       .init_start       (init_start),
       .ing_valid        (ing_valid),
       .ing_clip         (ing_clip),
@@ -732,6 +737,7 @@ module sec_top #(
       .rgr_echo         (rgr_echo),
       .rgr_next         (rgr_next),
       .ffe_upd_en       (ffe_upd_en),
+      .ffe_upd_main     (ffe_upd_main),
       .ffe_upd_negative (ffe_upd_negative),
       .ffe_shift        (ffe_shift),
       .ffe_hold_en      (ffe_hold_en),
@@ -785,6 +791,8 @@ module sec_top #(
       .cfg_lock_window (cfg_lock_window),
       .cfg_hold_live   (timing_hold_live),
       .train_state     (train_state),
+      .train_gear      (train_gear),
+      .cfg_gain_gears  (cfg_gain_gears),
       .dec_level       (dec_level),
       .slc_valid       (m_decision_valid),
       .slc_decision    (m_decision_data),

@@ -26,9 +26,10 @@ module sec_ffe_pair_formal (
     for (k = 0; k < TAPS; k = k + 1) begin : g_tap
       // The history step of a tap already holds its dither carry, which the
       // delay line adds. The checks below show that add to be exact.
-      // Initialization, the hold value and the swap take precedence
-      assign updated[k] = dut.upd_en && !dut.init_en && !(dut.hold_en && (k == PRE - 1)) &&
-          !dut.exchange[k];
+      // Initialization, the hold value and the swap take precedence, and an
+      // update marked for the main tap leaves the others alone
+      assign updated[k] = dut.upd_en && ((k == PRE) || !dut.upd_main) && !dut.init_en &&
+          !(dut.hold_en && (k == PRE - 1)) && !dut.exchange[k];
 
       sec_saturation_check #(
           .A_W(LIVE_W),

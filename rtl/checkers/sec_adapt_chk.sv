@@ -12,6 +12,8 @@ module sec_adapt_chk #(
     input logic                    clk,
     input logic                    reset,
     input logic [`SEC_STATE_W-1:0] train_state,
+    input logic [ `SEC_GEAR_W-1:0] train_gear,
+    input logic [ `SEC_GEAR_W-1:0] cfg_gain_gears,
     input logic                    swap_pending,
     input logic                    adapt_frozen,
     input logic                    init_start,
@@ -33,6 +35,7 @@ module sec_adapt_chk #(
     input logic [           2:0] rgr_group,
     input logic [           5:0] rgr_lag,
     input logic [`SEC_PAIRS-1:0] ffe_upd_en,
+    input logic                  ffe_upd_main,
     input logic [`SEC_PAIRS-1:0] ffe_upd_negative,
     input logic [           4:0] ffe_shift,
     input logic                  ffe_hold_en,
@@ -83,6 +86,10 @@ module sec_adapt_chk #(
   assign adapting = !adapt_frozen && (train_state == `SEC_ST_CANCEL ||
       train_state == `SEC_ST_EQUALIZE || train_state == `SEC_ST_TRACK);
 
+  // Gain gears of EQUALIZE
+  logic gain_gear;
+  assign gain_gear = train_state == `SEC_ST_EQUALIZE && train_gear < cfg_gain_gears;
+
   // Cycles since the last init_start, held at 15 when long past
   logic [3:0] since_init;
   logic init_write;
@@ -109,6 +116,7 @@ module sec_adapt_chk #(
   // History of the decision-cycle signals
   logic [CANCEL_WRITE:1] beat_past;
   logic [GROUP_LAND:1] adapting_past;
+  logic [GROUP_LAND:1] gain_past;
   logic [GROUP_LAND:1] swap_past;
   logic [GROUP_LAND:1] init_state_past;
   logic [2:0] echo_index_past[1:2];
@@ -120,6 +128,7 @@ module sec_adapt_chk #(
   always_ff @(posedge clk) begin
     beat_past          <= {beat_past[CANCEL_WRITE-1:1], slc_valid};
     adapting_past      <= {adapting_past[GROUP_LAND-1:1], adapting};
+    gain_past          <= {gain_past[GROUP_LAND-1:1], gain_gear};
     swap_past          <= {swap_past[GROUP_LAND-1:1], swap_pending};
     init_state_past    <= {init_state_past[GROUP_LAND-1:1], train_state == `SEC_ST_INIT};
     echo_index_past[1] <= echo_grp_index;
@@ -172,6 +181,20 @@ module sec_adapt_chk #(
   assert property (@(posedge clk) disable iff (reset)
       inplace_update |-> adapting_past[1] && beat_past[1])
   else $error("FFE or DFE update decided while frozen, idle or off its beat");
+
+  // Only the FFE main tap adapts in the gain gears
+  a_gain_no_fext :
+  assert property (@(posedge clk) disable iff (reset) fext_update |-> !gain_past[GROUP_LAND])
+  else $error("FEXT update decided in a gain gear");
+
+  a_gain_no_dfe :
+  assert property (@(posedge clk) disable iff (reset) (|dfe_upd_en) |-> !gain_past[1])
+  else $error("DFE or training feedback update decided in a gain gear");
+
+  a_gain_main_only :
+  assert property (@(posedge clk) disable iff (reset)
+      (|ffe_upd_en) |-> ffe_upd_main == gain_past[1])
+  else $error("FFE update mask off the gain gear of its decision cycle");
 
   a_no_update_in_init :
   assert property (@(posedge clk) disable iff (reset)
@@ -281,6 +304,8 @@ bind sec_adapt sec_adapt_chk #(
     .clk              (clk),
     .reset            (reset),
     .train_state      (train_state),
+    .train_gear       (train_gear),
+    .cfg_gain_gears   (cfg_gain_gears),
     .swap_pending     (swap_pending),
     .adapt_frozen     (adapt_frozen),
     .init_start       (init_start),
@@ -300,6 +325,7 @@ bind sec_adapt sec_adapt_chk #(
     .rgr_group        (rgr_group),
     .rgr_lag          (rgr_lag),
     .ffe_upd_en       (ffe_upd_en),
+    .ffe_upd_main     (ffe_upd_main),
     .ffe_upd_negative (ffe_upd_negative),
     .ffe_shift        (ffe_shift),
     .ffe_hold_en      (ffe_hold_en),

@@ -1,4 +1,5 @@
-// Bound checks for sec_ffe_pair: each in-place update saturates to its exact value
+// Bound checks for sec_ffe_pair: each in-place update saturates to its exact value,
+// and only the main tap moves in the gain gears
 
 `include "sec_defs.vh"
 
@@ -9,6 +10,7 @@ module sec_ffe_pair_chk #(
     input logic            clk,
     input logic            bcast_valid,
     input logic            upd_en,
+    input logic            upd_main,
     input logic            upd_negative,
     input logic            hold_en,
     input logic            init_en,
@@ -31,7 +33,8 @@ module sec_ffe_pair_chk #(
     logic [LIVE_W-1:0] expected;
     logic updated;
 
-    assign updated = upd_en && !init_en && !(hold_en && (k == PRE - 1)) && !exchange[k];
+    assign updated = upd_en && ((k == PRE) || !upd_main) && !init_en &&
+        !(hold_en && (k == PRE - 1)) && !exchange[k];
     assign exact = upd_negative ? WIDE_W'($signed(
         sec_ffe_pair.g_tap[k].live_reg
     )) - WIDE_W'($signed(
@@ -47,6 +50,14 @@ module sec_ffe_pair_chk #(
 
     a_update_exact :
     assert property (@(posedge clk) updated |-> sec_ffe_pair.g_tap[k].live_next == expected);
+
+    // Gain gears: the main tap alone adapts
+    if (k != PRE) begin : g_masked
+      a_main_only :
+      assert property (@(posedge clk)
+          upd_en && upd_main && !init_en && !(hold_en && (k == PRE - 1)) && !exchange[k] |->
+          sec_ffe_pair.g_tap[k].live_next == sec_ffe_pair.g_tap[k].live_reg);
+    end
   end
 
   a_flag_exact :
@@ -73,6 +84,7 @@ bind sec_ffe_pair sec_ffe_pair_chk #(
     .clk         (clk),
     .bcast_valid (bcast_valid),
     .upd_en      (upd_en),
+    .upd_main    (upd_main),
     .upd_negative(upd_negative),
     .hold_en     (hold_en),
     .init_en     (init_en),

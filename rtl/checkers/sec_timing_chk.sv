@@ -10,6 +10,9 @@ module sec_timing_chk #(
     input logic                                 cfg_master,
     input logic [             `SEC_PHASE_W-1:0] cfg_phase_master,
     input logic                                 run,
+    input logic [             `SEC_STATE_W-1:0] train_state,
+    input logic [              `SEC_GEAR_W-1:0] train_gear,
+    input logic [              `SEC_GEAR_W-1:0] cfg_gain_gears,
     input logic                                 judge,
     input logic                                 take,
     input logic                                 closed,
@@ -85,6 +88,17 @@ module sec_timing_chk #(
 
   a_open_count_closed :
   assert property (@(posedge clk) disable iff (reset) closed |=> open_count == '0);
+
+  // The gain gears of EQUALIZE keep the eye closed and the wait at zero
+  logic gain_gear;
+  assign gain_gear = train_state == `SEC_ST_EQUALIZE && train_gear < cfg_gain_gears;
+
+  a_gain_not_judged :
+  assert property (@(posedge clk) disable iff (reset) gain_gear |-> !judge && !take);
+
+  a_gain_open_count :
+  assert property (@(posedge clk) disable iff (reset)
+      run && gain_gear |=> open_count == '0 && count == '0);
 
   a_take_judged :
   assert property (@(posedge clk) disable iff (reset) take |-> judge);
@@ -185,6 +199,9 @@ bind sec_timing sec_timing_chk #(
     .cfg_master(cfg_master),
     .cfg_phase_master(cfg_phase_master),
     .run(run),
+    .train_state(train_state),
+    .train_gear(train_gear),
+    .cfg_gain_gears(cfg_gain_gears),
     .judge(judge),
     .take(take),
     .closed(closed),
