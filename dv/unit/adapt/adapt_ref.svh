@@ -69,6 +69,7 @@ typedef struct {
   bit fb_update;
   int fb_decision;
   bit [PAIRS-1:0] ffe_en;
+  bit ffe_main;
   bit [PAIRS-1:0] ffe_neg;
   bit [PAIRS-1:0] dfe_en;
   bit [PAIRS-1:0] dfe_neg;
@@ -133,6 +134,10 @@ int unsigned ref_rho_ffe[PAIRS];
 int unsigned ref_rho_dfe[PAIRS];
 int n_dithered_cancel, n_dithered_fext, n_dithered_ffe, n_dithered_dfe;
 
+// Gain gears: only the FFE main tap adapts
+bit gain_test;
+int n_gain_ffe, n_gain_dfe, n_gain_fext;
+
 task automatic ref_reset_dither();
   for (int p = 0; p < PAIRS; p++) begin
     ref_rho_echo[p] = dither_seed(p);
@@ -165,6 +170,10 @@ function automatic int class_shift(int step_class);
   endcase
   return int'((cur_step >> (32 * (2 * (3 * step_class + row) + cur_gear / 4) + 8 * (cur_gear % 4))) &
                32'h1f);
+endfunction
+
+function automatic bit gain_gear();
+  return cur_state == `SEC_ST_EQUALIZE && cur_gear < cur_gain;
 endfunction
 
 function automatic bit adapting_state();
@@ -238,20 +247,27 @@ task automatic ref_decide(longint t);
     int s_fext = class_shift(CLASS_FEXT);
     int s_ffe = class_shift(CLASS_FFE);
     int s_dfe = class_shift(CLASS_DFE);
+    bit gain = gain_gear();
 
     count_drop(adapt && (s_fext != 31 || s_ffe != 31 || s_dfe != 31));
+    if (adapt && !frozen && gain) begin
+      n_gain_ffe += int'(s_ffe != 31);
+      n_gain_dfe += int'(s_dfe != 31);
+      n_gain_fext += int'(s_fext != 31);
+    end
 
     index = slot(t + 1);
     ring[index].fb_update = 1;
     ring[index].fb_decision = n;
     ring[index].dfe_shift = s_dfe;
+    ring[index].ffe_main = gain;
     ring[index].fext_read = 1;
     ring[index].read_decision = n;
     for (int p = 0; p < PAIRS; p++) begin
       bit negative = error_of(p, n) < 0;
       ring[index].ffe_en[p]  = adapt && !frozen && s_ffe != 31;
       ring[index].ffe_neg[p] = !negative;
-      ring[index].dfe_en[p]  = adapt && !frozen && s_dfe != 31;
+      ring[index].dfe_en[p]  = adapt && !frozen && s_dfe != 31 && !gain;
       ring[index].dfe_neg[p] = negative;
     end
 
@@ -260,7 +276,7 @@ task automatic ref_decide(longint t);
     ring[index].fext_decision = n;
     ring[index].fext_shift = s_fext;
     for (int p = 0; p < PAIRS; p++) begin
-      ring[index].fext_en[p]  = adapt && !frozen && s_fext != 31;
+      ring[index].fext_en[p]  = adapt && !frozen && s_fext != 31 && !gain;
       ring[index].fext_neg[p] = error_of(p, n) < 0;
     end
   end
@@ -543,6 +559,8 @@ task automatic ref_compare(longint t, bit landing_only = 0);
     bit dfe_en = ring[index].fb_update && ring[index].dfe_en[p];
     if (dut_ffe_en[p] !== ffe_en)
       fail($sformatf("ffe_upd_en[%0d] %0b, expected %0b", p, dut_ffe_en[p], ffe_en));
+    else if (ffe_en && dut_ffe_main !== ring[index].ffe_main)
+      fail($sformatf("ffe_upd_main %0b, expected %0b", dut_ffe_main, ring[index].ffe_main));
     else if (ffe_en && dut_ffe_neg[p] !== ring[index].ffe_neg[p])
       fail($sformatf(
            "ffe_upd_negative[%0d] %0b, expected %0b", p, dut_ffe_neg[p], ring[index].ffe_neg[p]));
@@ -585,6 +603,7 @@ task automatic ref_compare(longint t, bit landing_only = 0);
         for (int k = 0; k < FFE_TAPS; k++) begin
           longint delta = (m + 8 - k >= 0) ? ref_ffe_step[p][m+8-k] : 0;
           if (ref_prev_hold && k == FFE_PRE - 1) continue;
+          if (ring[index].ffe_main && k != FFE_PRE) continue;
           ref_ffe[p][k] =
               int'(sat_live(longint'(ref_ffe[p][k]) + (ring[index].ffe_neg[p] ? -delta : delta)));
         end

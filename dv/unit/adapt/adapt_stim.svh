@@ -171,6 +171,7 @@ task automatic stim_start();
   nxt_diag = 0;
   nxt_state = `SEC_ST_IDLE;
   nxt_gear = 0;
+  nxt_gain = 0;
   nxt_init_start = 0;
   nxt_step = STEP_RESET;
   if (closed_loop) begin
@@ -231,6 +232,8 @@ endtask
 
 task automatic state_cycle();
   nxt_init_start = 0;
+  // GAIN_GEARS changes now and then, only in the runs that ask for it
+  if (gain_test && chance(2000)) nxt_gain = `SEC_GEAR_W'($urandom_range(0, `SEC_GEARS - 1));
   if (gear_left > 0) gear_left--;
   else begin
     gear_left = pick(100, 600);

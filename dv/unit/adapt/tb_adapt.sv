@@ -99,6 +99,7 @@ module tb_adapt #(
   logic [PAIRS-1:0] cur_diag, nxt_diag;
   logic [2:0] cur_state, nxt_state;
   logic [`SEC_GEAR_W-1:0] cur_gear, nxt_gear;
+  logic [`SEC_GEAR_W-1:0] cur_gain, nxt_gain;
   logic cur_init_start, nxt_init_start;
   logic cur_ing_valid, nxt_ing_valid;
   logic [PAIRS-1:0] cur_ing_clip, nxt_ing_clip;
@@ -131,6 +132,7 @@ module tb_adapt #(
   logic [2:0] dut_rgr_group;
   logic [5:0] dut_rgr_lag;
   logic [PAIRS-1:0] dut_ffe_en, dut_ffe_neg, dut_dfe_en, dut_dfe_neg;
+  logic dut_ffe_main;
   logic [4:0] dut_ffe_shift, dut_dfe_shift;
   logic dut_ffe_hold, dut_ffe_init, dut_dfe_init, dut_thp_init;
   logic dut_ffe_keep;
@@ -163,6 +165,7 @@ module tb_adapt #(
       .diag_hold        (cur_diag),
       .train_state      (cur_state),
       .train_gear       (cur_gear),
+      .cfg_gain_gears   (cur_gain),
       .init_start       (cur_init_start),
       .ing_valid        (cur_ing_valid),
       .ing_clip         (cur_ing_clip),
@@ -195,6 +198,7 @@ module tb_adapt #(
       .rgr_echo         (cur_rgr_echo),
       .rgr_next         (cur_rgr_next),
       .ffe_upd_en       (dut_ffe_en),
+      .ffe_upd_main     (dut_ffe_main),
       .ffe_upd_negative (dut_ffe_neg),
       .ffe_shift        (dut_ffe_shift),
       .ffe_hold_en      (dut_ffe_hold),
@@ -368,6 +372,7 @@ module tb_adapt #(
           for (int k = 0; k < FFE_TAPS; k++) begin
             longint delta = (decision + 8 - k >= 0) ? ffe_step[p][decision+8-k] : 0;
             if (dut_ffe_hold && k == FFE_PRE - 1) continue;
+            if (dut_ffe_main && k != FFE_PRE) continue;
             ffe_mem[p][k] = int'(saturate(longint'(ffe_mem[p][k]) +
                                           (dut_ffe_neg[p] ? -delta : delta), LIVE_MIN, LIVE_MAX));
           end
@@ -415,6 +420,7 @@ module tb_adapt #(
     cur_diag       <= nxt_diag;
     cur_state      <= nxt_state;
     cur_gear       <= nxt_gear;
+    cur_gain       <= nxt_gain;
     cur_init_start <= nxt_init_start;
     cur_ing_valid  <= nxt_ing_valid;
     cur_ing_clip   <= nxt_ing_clip;
@@ -483,6 +489,7 @@ module tb_adapt #(
     if (!$value$plusargs("beats=%d", beats_per_segment)) beats_per_segment = 8000;
     if (!$value$plusargs("segments=%d", segments)) segments = 2;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    gain_test = $test$plusargs("gain");
     closed_loop   = (mode == "filtered" || mode == "plain");
     filtered_loop = (mode == "filtered");
     if (beats_per_segment > MAX_BEATS - OFS)
@@ -508,6 +515,8 @@ module tb_adapt #(
     $display("reset cycles with a landing %0d", n_reset_landings);
     $display("dithered updates: cancel %0d FEXT %0d FFE steps %0d DFE %0d", n_dithered_cancel,
              n_dithered_fext, n_dithered_ffe, n_dithered_dfe);
+    $display("gain gears: FFE main tap updates %0d, DFE stopped %0d, FEXT stopped %0d", n_gain_ffe,
+             n_gain_dfe, n_gain_fext);
 
     if (closed_loop) loop_verdict();
     else begin
@@ -532,6 +541,11 @@ module tb_adapt #(
       require(n_diag_dropped, "an echo update dropped by diag_hold");
       require(n_dithered_cancel, "a dithered canceller update");
       require(n_dithered_fext, "a dithered FEXT update");
+      if (gain_test) begin
+        require(n_gain_ffe, "an FFE update in a gain gear");
+        require(n_gain_dfe, "a DFE update stopped by a gain gear");
+        require(n_gain_fext, "a FEXT update stopped by a gain gear");
+      end
       if (segments > 1) require(n_reset_landings, "a landing in the first cycle of a reset");
       // A shift of 0 cannot round, and one of 15 cannot saturate an 18-bit tap
       foreach (COPY_SHIFTS[i]) begin

@@ -49,6 +49,11 @@ $(eval $(call ADAPT_TEST,adapt_unit_tiny_400,tiny,53,+rate=0 +beats=12000 +segme
 $(eval $(call ADAPT_TEST,adapt_unit_tiny_200,tiny,54,+rate=1 +beats=8000 +segments=2))
 $(eval $(call ADAPT_TEST,adapt_unit_full_400,full,55,+rate=0 +beats=8000 +segments=2))
 
+# GAIN_GEARS written now and then: the FFE main tap alone, no DFE or FEXT
+TESTS += adapt_gain_400 adapt_gain_thp_200
+$(eval $(call ADAPT_TEST,adapt_gain_400,small,61,+rate=0 +beats=12000 +segments=3 +gain))
+$(eval $(call ADAPT_TEST,adapt_gain_thp_200,thp,62,+rate=1 +beats=8000 +segments=2 +gain))
+
 # THP build: precoded canceller regressors and unfolded FEXT regressors
 $(eval $(call ADAPT_TEST,adapt_unit_thp_400,thp,59,+rate=0 +beats=12000 +segments=2))
 $(eval $(call ADAPT_TEST,adapt_unit_thp_200,thp,60,+rate=1 +beats=8000 +segments=2))

@@ -25,6 +25,7 @@
       fail("CLIP_CFG outputs");
     if (cfg_cancel_len !== ref_rw['h040][19:0] || cfg_equalize_len !== ref_rw['h041][19:0] ||
         cfg_gear_len !== {ref_rw['h04C][19:0], ref_rw['h04B][19:0], ref_rw['h042][19:0]} ||
+        cfg_gain_gears !== ref_rw['h04B][26:24] ||
         cfg_cancel_check !== ref_rw['h043][4:0])
       fail("phase length outputs");
     if (cfg_mse_eq !== ref_rw['h044][23:0] || cfg_mse_div !== ref_rw['h045][23:0] ||

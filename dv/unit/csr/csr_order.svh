@@ -57,7 +57,7 @@
       'h040: return 32'(cfg_cancel_len);
       'h041: return 32'(cfg_equalize_len);
       'h042: return 32'(cfg_gear_len[19:0]);
-      'h04B: return 32'(cfg_gear_len[39:20]);
+      'h04B: return {5'd0, cfg_gain_gears, 4'd0, cfg_gear_len[39:20]};
       'h04C: return 32'(cfg_gear_len[59:40]);
       'h044: return 32'(cfg_mse_eq);
       'h045: return 32'(cfg_mse_div);

@@ -40,7 +40,8 @@
       'h04D: return 32'hFFFFF;
       'h04E: return 32'h1;
       'h018: return {16'hFFFF, 7'd0, 9'h1FF};
-      'h040, 'h041, 'h042, 'h046, 'h04B, 'h04C, 'h054: return 32'hFFFFF;
+      'h040, 'h041, 'h042, 'h046, 'h04C, 'h054: return 32'hFFFFF;
+      'h04B: return 32'h070F_FFFF;
       'h043: return 32'h1F;
       'h044, 'h045: return 32'hFFFFFF;
       'h047: return 32'hF;

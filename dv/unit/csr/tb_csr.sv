@@ -155,6 +155,7 @@ module tb_csr #(
   logic [19:0] cfg_cancel_len;
   logic [19:0] cfg_equalize_len;
   logic [59:0] cfg_gear_len;
+  logic [`SEC_GEAR_W-1:0] cfg_gain_gears;
   logic [4:0] cfg_cancel_check;
   logic [23:0] cfg_mse_eq;
   logic [23:0] cfg_mse_div;
@@ -229,6 +230,7 @@ module tb_csr #(
       .cfg_cancel_len         (cfg_cancel_len),
       .cfg_equalize_len       (cfg_equalize_len),
       .cfg_gear_len           (cfg_gear_len),
+      .cfg_gain_gears         (cfg_gain_gears),
       .cfg_cancel_check       (cfg_cancel_check),
       .cfg_mse_eq             (cfg_mse_eq),
       .cfg_mse_div            (cfg_mse_div),

@@ -24,6 +24,7 @@ module tb_ffe #(
   int beat_cycles;
   int adapt;
   int live_reads;
+  int gain;
   int watchdog;
   string name;
 
@@ -45,6 +46,7 @@ module tb_ffe #(
   logic coef_rd_bank;
   logic [11:0] coef_rd_addr;
   logic [PAIRS-1:0] upd_en;
+  logic upd_main;
   logic [PAIRS-1:0] upd_negative;
   logic [4:0] upd_shift;
   logic hold_en;
@@ -85,6 +87,7 @@ module tb_ffe #(
       .coef_rd_bank (coef_rd_bank),
       .coef_rd_addr (coef_rd_addr),
       .upd_en       (upd_en),
+      .upd_main     (upd_main),
       .upd_negative (upd_negative),
       .upd_shift    (upd_shift),
       .hold_en      (hold_en),
@@ -267,6 +270,7 @@ module tb_ffe #(
         longint stp;
         bit hit;
         if (n + PRE - k < 0 || k == PRE - 1) continue;
+        if (main_plan[n] && k != PRE) continue;
         stp = step_of(p, n + PRE - k);
         if (neg_plan[p][n]) stp = -stp;
         void'(sat(live_ref[p][k] + stp, `SEC_LIVE_W, hit));
@@ -452,6 +456,11 @@ module tb_ffe #(
   // Adaptation plan: enables per decision, shifts per residual
   bit upd_plan[PAIRS][NB];
   bit neg_plan[PAIRS][NB];
+
+  // Gain gears: decisions whose update moves the main tap alone
+  bit main_plan[NB];
+  int masked_updates;
+  int main_updates;
   int shift_plan[NB];
   int upd_first;
   int upd_last;
@@ -529,6 +538,10 @@ module tb_ffe #(
         upd_negative[p] = neg_plan[p][n];
       end
     end
+
+    // The mask means nothing without an update, so it is random there
+    upd_main = 1'b0;
+    if (gain) upd_main = (j >= 0 && n >= 0) ? main_plan[n] : 1'($urandom());
 
     // A few inits land on an update that saturates, whose flag the init must drop
     if (adapt && saturating_inits < 3 && upd_en != '0 && $urandom_range(0, 3) == 0) begin
@@ -725,8 +738,10 @@ module tb_ffe #(
     updating = 0;
     for (int p = 0; p < PAIRS; p++) begin
       bit upd;
+      bit main_only;
       bit any_hit;
       upd = (j >= 0 && n >= 0) ? upd_plan[p][n] : 1'b0;
+      main_only = upd && main_plan[n];
       updating |= upd;
       any_hit = 0;
       for (int k = 0; k < TAPS; k++) begin
@@ -735,12 +750,20 @@ module tb_ffe #(
         longint sum;
         bit sum_known;
         bit hit;
+        bit moves;
         old_live = live_ref[p][k];
         old_known = live_known[p][k];
         sum = old_live;
         sum_known = old_known;
         hit = 0;
-        if (upd) begin
+
+        // Only tap PRE takes an update marked for the main tap
+        moves = upd && (!main_only || k == PRE);
+        if (main_only && !init_en && !(hold_en && k == PRE - 1) && !exchange[k]) begin
+          if (k == PRE) main_updates++;
+          else masked_updates++;
+        end
+        if (moves) begin
           int i;
           longint stp;
           i = n + PRE - k;
@@ -768,7 +791,7 @@ module tb_ffe #(
         end else if (exchange[k]) begin
           live_ref[p][k]   = shadow_ref[p][k] <<< GUARD;
           live_known[p][k] = shadow_known[p][k];
-        end else if (upd) begin
+        end else if (moves) begin
           live_ref[p][k]   = sum;
           live_known[p][k] = sum_known;
           if (hit) any_hit = 1;
@@ -855,9 +878,10 @@ module tb_ffe #(
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("adapt=%d", adapt)) adapt = 0;
     if (!$value$plusargs("live_reads=%d", live_reads)) live_reads = 0;
+    if (!$value$plusargs("gain=%d", gain)) gain = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    name =
-        $sformatf("ffe rate=%0d adapt=%0d live_reads=%0d seed=%0d", rate, adapt, live_reads, seed);
+    name = $sformatf("ffe rate=%0d adapt=%0d live_reads=%0d gain=%0d seed=%0d", rate, adapt,
+                     live_reads, gain, seed);
     beat_cycles = rate ? 2 : 1;
     void'($urandom(seed));
 
@@ -939,6 +963,17 @@ module tb_ffe #(
           upd_plan[p][n] = (n >= upd_first && n < upd_last) ? ($urandom_range(0, 1) == 1) : 1'b0;
           if (enable_cycle >= t0(s2) - 2 && enable_cycle <= t0(m2 + PRE) + 8) upd_plan[p][n] = 0;
           neg_plan[p][n] = $urandom_range(0, 1);
+        end
+      end
+
+      // Gain gear windows, drawn only when asked for so the other runs keep their stimulus
+      if (gain) begin
+        for (int w = 0; w < 5; w++) begin
+          int first;
+          int last;
+          first = $urandom_range(upd_first, upd_last - 1);
+          last  = first + $urandom_range(20, 200);
+          for (int n = first; n < last && n < NB; n++) main_plan[n] = 1;
         end
       end
 
@@ -1032,6 +1067,11 @@ module tb_ffe #(
                   hold_exchanges == 0))
       fail("no init met a hold and an update, or no hold met an exchange");
     if (adapt && keep_updates == 0) fail("no kept first precursor met an update");
+    if (gain) begin
+      $display("updates marked for the main tap: main tap %0d, other taps left alone %0d",
+               main_updates, masked_updates);
+      if (main_updates == 0 || masked_updates == 0) fail("no update was marked for the main tap");
+    end
     if (adapt && (zero_steps == 0 || clamped_steps == 0 || dithered_steps == 0 || upd_sats == 0))
       fail("no zero, clamped, dithered or saturating update step was used");
     if (errors == 0) begin

@@ -73,3 +73,11 @@ TESTS += ffe_live_read_400
 .PHONY: test-ffe_live_read_400
 test-ffe_live_read_400: ffe-build-tb_ffe
 	$(FFE_DIR)/tb_ffe/Vtb_ffe $(FFE_RAND) +verilator+seed+16 +seed=16 +rate=0 +adapt=1 +live_reads=1
+
+# Updates marked for the main tap alone, as in the gain gears
+TESTS += ffe_gain_400 ffe_gain_small_200
+.PHONY: test-ffe_gain_400 test-ffe_gain_small_200
+test-ffe_gain_400: ffe-build-tb_ffe
+	$(FFE_DIR)/tb_ffe/Vtb_ffe $(FFE_RAND) +verilator+seed+17 +seed=17 +rate=0 +adapt=1 +gain=1
+test-ffe_gain_small_200: ffe-build-tb_ffe_small
+	$(FFE_DIR)/tb_ffe_small/Vtb_ffe_small $(FFE_RAND) +verilator+seed+18 +seed=18 +rate=1 +adapt=1 +gain=1

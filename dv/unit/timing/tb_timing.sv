@@ -29,6 +29,8 @@ module tb_timing;
   // The first precursor hold waiting for the loop, fixed for a run (+hold_live)
   reg                         cfg_hold_live = 1'b0;
   reg  [    `SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
+  reg  [     `SEC_GEAR_W-1:0] train_gear = '0;
+  reg  [     `SEC_GEAR_W-1:0] cfg_gain_gears = '0;
   reg  [   PAIRS*LEVEL_W-1:0] dec_level = '0;
   reg                         slc_valid = 1'b0;
   reg  [PAIRS*`SEC_DEC_W-1:0] slc_decision = '0;
@@ -52,6 +54,8 @@ module tb_timing;
       .cfg_lock_window (cfg_lock_window),
       .cfg_hold_live   (cfg_hold_live),
       .train_state     (train_state),
+      .train_gear      (train_gear),
+      .cfg_gain_gears  (cfg_gain_gears),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
       .slc_decision    (slc_decision),
@@ -68,10 +72,12 @@ module tb_timing;
   string  truth;
 
   task automatic trace_cycle;
-    $fdisplay(trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
-              reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift,
-              cfg_ki_shift, cfg_phase_master, cfg_lock_window, slc_decision, dec_level, phase_code,
-              timing_lock, lock_lost, ovf_timing, timing_settled, truth);
+    $fdisplay(trace_fd,
+              "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s", reset,
+              slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift, cfg_ki_shift,
+              cfg_phase_master, cfg_lock_window, slc_decision, dec_level, train_gear,
+              cfg_gain_gears, phase_code, timing_lock, lock_lost, ovf_timing, timing_settled,
+              truth);
   endtask
 
   // Replay of a generated case
@@ -80,6 +86,7 @@ module tb_timing;
     string tag;
     reg [31:0] f_reset, f_valid, f_state, f_master, f_pairs, f_kp, f_ki, f_code, f_window;
     reg [127:0] f_decision, f_level;
+    reg [31:0] f_gear, f_gain;
     fd = $fopen(case_file, "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file);
     truth = "-";
@@ -91,7 +98,7 @@ module tb_timing;
       if (tag != "C") $fatal(1, "unknown line '%s' at cycle %0d", tag, cycle);
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h",
           f_reset,
           f_valid,
           f_state,
@@ -102,9 +109,11 @@ module tb_timing;
           f_code,
           f_window,
           f_decision,
-          f_level
+          f_level,
+          f_gear,
+          f_gain
       );
-      if (got != 11) $fatal(1, "bad stimulus at cycle %0d", cycle);
+      if (got != 13) $fatal(1, "bad stimulus at cycle %0d", cycle);
       reset            = f_reset[0];
       slc_valid        = f_valid[0];
       train_state      = f_state[`SEC_STATE_W-1:0];
@@ -116,6 +125,8 @@ module tb_timing;
       cfg_lock_window  = f_window[15:0];
       slc_decision     = f_decision[PAIRS*`SEC_DEC_W-1:0];
       dec_level        = f_level[PAIRS*LEVEL_W-1:0];
+      train_gear       = f_gear[`SEC_GEAR_W-1:0];
+      cfg_gain_gears   = f_gain[`SEC_GEAR_W-1:0];
       #0.1;
       trace_cycle();
       cycle = cycle + 1;

@@ -7,7 +7,7 @@ TIMING_PY     := dv/unit/timing/timing_case.py dv/unit/timing/timing_check.py \
                  dv/unit/timing/timing_ref.py dv/model/params.py
 TIMING_RAND   := +verilator+rand+reset+2
 TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 modes_200 \
-                 integral_400 integral_200 restart_400 restart_200
+                 integral_400 integral_200 restart_400 restart_200 gain_400 gain_200
 TIMING_THP    := unit_400 unit_200 sat_400
 TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200 settle_400 settle_200
 TIMING_SPIN   := spin_400 spin_200 slip_400 spin_2500_400 spin_2500_200 spin_5000_400 \
@@ -70,6 +70,9 @@ $(eval $(call TIMING_TEST,integral_400,dfe,integral_400,86,0,--min taken=30000 -
 $(eval $(call TIMING_TEST,integral_200,dfe,integral_200,87,0,--min taken=15000 --min wrap=10))
 $(eval $(call TIMING_TEST,restart_400,dfe,restart_400,90,0,--min lock_rise=10 --min closed=20))
 $(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --min closed=10))
+# Gain gears: the eye stays closed and the wait starts after them
+$(eval $(call TIMING_TEST,gain_400,dfe,gain_400,98,0,--min gain_closed=20000 --min settled=4 --min taken=10000 --min settling=4000,--cycles 150000,+hold_live))
+$(eval $(call TIMING_TEST,gain_200,dfe,gain_200,99,0,--min gain_closed=20000 --min settled=3 --min taken=8000 --min settling=4000,--cycles 200000,+hold_live))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
 $(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))

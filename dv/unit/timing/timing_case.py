@@ -31,7 +31,7 @@ class Bench:
         self.thp = thp
         self.level_w = level_width(thp)
         self.lines = []
-        self.cfg = dict(master=0, pairs=0xF, kp=8, ki=16, code=0, window=0x100)
+        self.cfg = dict(master=0, pairs=0xF, kp=8, ki=16, code=0, window=0x100, gear=0, gain=0)
         self.state = IDLE
         self.reset = 0
         self.gap = 0.0
@@ -151,7 +151,7 @@ class Bench:
         self.lines.append(
             f"C {self.reset:x} {out_valid:x} {self.state:x} {self.cfg['master']:x} "
             f"{self.cfg['pairs']:x} {self.cfg['kp']:x} {self.cfg['ki']:x} {self.cfg['code']:x} "
-            f"{self.cfg['window']:x} {word:x} {level:x}")
+            f"{self.cfg['window']:x} {word:x} {level:x} {self.cfg['gear']:x} {self.cfg['gain']:x}")
 
     def any_w(self):
         """A decision of the legal range, as dec_level may hold between beats."""
@@ -329,13 +329,48 @@ def case_restart(bench, rng, cycles):
         bench.run(300 * per_beat, state=TRACK)
 
 
-CASES = {"unit": case_unit, "lock": case_lock, "sat": case_sat, "modes": case_modes,
+def case_gain(bench, rng, cycles):
+    """EQUALIZE on clean PAM2 whose eye is open from its start, with the gear
+    stepping through and past GAIN_GEARS. The gain gears must keep the loop
+    still and the open count at 0, so settling waits for a whole run of open
+    eyes after them. GAIN_GEARS is also written inside the phase, and the
+    other states see gears and GAIN_GEARS that must change nothing."""
+    per_beat = 2 if bench.rate else 1
+    bench.do_reset()
+    bench.source = bench.channel_decision
+    bench.noise = 0.05
+    while len(bench.lines) < cycles:
+        gain = rng.randint(1, 7)
+        bench.set_bias(rng.uniform(-600, 600))
+        bench.pam2 = True
+        bench.run(rng.randint(20, 200) * per_beat, state=IDLE, master=0, gear=0, gain=gain)
+        for gear in range(gain):
+            beats = rng.choice([rng.randint(50, 500), rng.randint(WAIT_BEATS, WAIT_BEATS + 2000)])
+            bench.run(beats * per_beat, state=EQUALIZE, gear=gear)
+        if rng.random() < 0.3:
+            # A lower GAIN_GEARS written inside the phase ends the gain gears at once
+            bench.run(rng.randint(100, 1000) * per_beat, gain=rng.randint(0, gain))
+        bench.run((WAIT_BEATS + rng.randint(200, 3000)) * per_beat, gear=min(7, gain))
+        if rng.random() < 0.3:
+            # A higher one closes the eye again, in the middle of the phase
+            bench.run(rng.randint(100, 1000) * per_beat, gain=7, gear=min(6, gain))
+            bench.run(rng.randint(100, 300) * per_beat, gain=gain, gear=7)
+        bench.pam2 = False
+        bench.run(rng.randint(500, 2000) * per_beat, state=TRACK, gear=rng.randrange(8),
+                  gain=rng.randrange(8))
+
+
+WAIT_BEATS = LOCK_WAIT
+
+
+CASES = {"unit": case_unit, "gain": case_gain, "lock": case_lock, "sat": case_sat, "modes": case_modes,
          "integral": case_integral, "restart": case_restart}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, help="unit, lock, sat, modes, integral or restart, then _400 or _200")
+    parser.add_argument("--case", required=True,
+                        help="unit, lock, sat, modes, integral, restart or gain, then _400 or _200")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--cycles", type=int, default=60000)
     parser.add_argument("--thp", type=int, default=0)

@@ -29,10 +29,10 @@ def read_trace(path):
                 continue
             if words[0] == "E":
                 return header, rows, True
-            if words[0] != "T" or len(words) != 18:
+            if words[0] != "T" or len(words) != 20:
                 raise SystemExit(f"{path}: bad trace line: {line.strip()}")
-            values = [int(w, 16) for w in words[1:17]]
-            rows.append((values, None if words[17] == "-" else int(words[17])))
+            values = [int(w, 16) for w in words[1:19]]
+            rows.append((values, None if words[19] == "-" else int(words[19])))
     return header, rows, False
 
 
@@ -41,11 +41,11 @@ def compare(header, rows, limit=20):
     errors = []
     outputs = []
     for cycle, (values, _) in enumerate(rows):
-        (reset, valid, state, master, pairs, kp, ki, code, window, decision, level,
+        (reset, valid, state, master, pairs, kp, ki, code, window, decision, level, gear, gain,
          phase, lock, lost, ovf, settled) = values
         inputs = Inputs(reset=reset, master=master, pairs=pairs, kp=kp, ki=ki, code=code,
                         window=window, state=state, slc_valid=valid, decision=decision,
-                        level=level)
+                        level=level, gear=gear, gain_gears=gain)
         try:
             expect = ref.step(inputs)
         except UndefinedDetector as error:

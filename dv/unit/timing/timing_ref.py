@@ -75,6 +75,8 @@ class Inputs:
     slc_valid: int = 0
     decision: int = 0    # the 80-bit m_decision word
     level: int = 0       # dec_level, PAIRS x level_width
+    gear: int = 0
+    gain_gears: int = 0  # GEAR_LEN_1.GAIN_GEARS
 
 
 @dataclass
@@ -105,7 +107,8 @@ class TimingRef:
         self.phase = 0
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
-                      "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0}
+                      "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0,
+                      "gain_closed": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -181,9 +184,11 @@ class TimingRef:
 
         run = not inputs.master and inputs.state in (EQUALIZE, TRACK)
         # A closed eye is not taken in EQUALIZE, and restarts the lock wait in both states
-        # In EQUALIZE a decision sliced on PAM16, before the state came, is closed
+        # In EQUALIZE a decision sliced on PAM16, before the state came, is closed,
+        # and so is every decision in the gain gears
+        gain_gear = inputs.state == EQUALIZE and inputs.gear < inputs.gain_gears
         closed = run and bool(arriving) and (not arriving[0]["open"] or (
-            inputs.state == EQUALIZE and sliced != EQUALIZE))
+            inputs.state == EQUALIZE and sliced != EQUALIZE) or gain_gear)
         gated = inputs.state == EQUALIZE and closed
         judge = run and bool(arriving) and not gated
         # In EQUALIZE a live hold keeps the phase for WAIT open eyes in a row, but not S and C
@@ -192,7 +197,9 @@ class TimingRef:
         self.stats["settling"] += int(judge and not take)
         self.stats["closed"] += int(run and gated)
         self.stats["closed_track"] += int(closed and not gated)
-        self.stats["sliced_before"] += int(run and gated and arriving[0]["open"])
+        self.stats["sliced_before"] += int(run and gated and arriving[0]["open"] and sliced != EQUALIZE)
+        self.stats["gain_closed"] += int(run and gain_gear and bool(arriving) and arriving[0]["open"]
+                                         and sliced == EQUALIZE)
 
         # Lock, judged on the registers of this cycle
         high = 2 * inputs.window if self.lock else inputs.window
