@@ -61,7 +61,7 @@ $(addprefix test-,$(TOP_TESTS_LINK)): test-%:
 	    $(LINK_OUT)/$(call link_dir,$*)/Vsec_tb_link
 	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace
 	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/$(call link_dir,$*)/Vsec_tb_link $(call link_args,$*) \
-	    +trace_name=$* +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	    +trace_name=$* +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(TB_ARGS)
 	@for port in master slave; do \
 	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
 	done

@@ -594,7 +594,7 @@ task automatic training_reset_values();
   mm_write(`SEC_REG_CANCEL_LEN, `SEC_CANCEL_LEN_RESET);
   mm_write(`SEC_REG_EQUALIZE_LEN, `SEC_EQUALIZE_LEN_RESET);
   mm_write(`SEC_REG_GEAR_LEN_0, `SEC_GEAR_LEN_0_RESET);
-  mm_write(`SEC_REG_GEAR_LEN_1, `SEC_GEAR_LEN_1_RESET);
+  mm_write(`SEC_REG_GEAR_LEN_1, gear_len_1_word(`SEC_GEAR_LEN_1_RESET));
   mm_write(`SEC_REG_GEAR_LEN_2, `SEC_GEAR_LEN_2_RESET);
   mm_write(`SEC_REG_CANCEL_CHECK, `SEC_CANCEL_CHECK_RESET);
   mm_write(`SEC_REG_MSE_EQ, `SEC_MSE_EQ_RESET);

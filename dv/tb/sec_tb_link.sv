@@ -408,6 +408,20 @@ module sec_tb_link #(
   // With plain_setup every other register keeps its reset value.
   int phase_beats = 0;
   bit plain_setup = 1'b0;
+
+  // GEAR_LEN_1 carries GAIN_GEARS, so a write of the gear length keeps it at
+  // its reset value, or at +gain_gears=<n> when the run gives one
+  localparam logic [31:0] GAIN_GEARS_MASK = 32'h7 << `SEC_GAIN_GEARS_LSB;
+  int gain_gears_arg = -1;
+
+  initial if (!$value$plusargs("gain_gears=%d", gain_gears_arg)) gain_gears_arg = -1;
+
+  function automatic logic [31:0] gear_len_1_word(logic [31:0] len);
+    logic [31:0] gain = `SEC_GEAR_LEN_1_RESET & GAIN_GEARS_MASK;
+    if (gain_gears_arg >= 0)
+      gain = (32'(gain_gears_arg) << `SEC_GAIN_GEARS_LSB) & GAIN_GEARS_MASK;
+    return (len & ~GAIN_GEARS_MASK) | gain;
+  endfunction
   int line_rate = 400;
   localparam int TRACK_BEATS = 8192;
 
@@ -430,6 +444,8 @@ module sec_tb_link #(
         side[MASTER].u_adc.LATENCY;
     ctrl[`SEC_CTRL_RATE] = (line_rate == 200);
     ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
+    if (gain_gears_arg >= 0)
+      mm_write(port, `SEC_REG_GEAR_LEN_1, gear_len_1_word(`SEC_GEAR_LEN_1_RESET));
     if (plain_setup) begin
       mm_write(port, `SEC_REG_CTRL, ctrl);
       return;
@@ -443,7 +459,7 @@ module sec_tb_link #(
       mm_write(port, `SEC_REG_CANCEL_LEN, phase_beats);
       mm_write(port, `SEC_REG_EQUALIZE_LEN, phase_beats);
       mm_write(port, `SEC_REG_GEAR_LEN_0, phase_beats / 4);
-      mm_write(port, `SEC_REG_GEAR_LEN_1, phase_beats / 4);
+      mm_write(port, `SEC_REG_GEAR_LEN_1, gear_len_1_word(phase_beats / 4));
       mm_write(port, `SEC_REG_GEAR_LEN_2, phase_beats / 4);
     end
     mm_write(port, `SEC_REG_CANCEL_CHECK, 32'h0);

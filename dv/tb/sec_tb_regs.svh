@@ -71,7 +71,7 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'hc000_0000, 32'hc003_ffff);
   reg_add(`SEC_REG_FFE_INIT, "FFE_INIT", REG_RW, 32'h0000_1400, 32'h0003_ffff);
   reg_add(`SEC_REG_FILT_CFG, "FILT_CFG", REG_RW, 32'h0000_0007, 32'h0000_000f);
-  reg_add(`SEC_REG_GEAR_LEN_1, "GEAR_LEN_1", REG_RW, 32'h0000_0400, 32'h000f_ffff);
+  reg_add(`SEC_REG_GEAR_LEN_1, "GEAR_LEN_1", REG_RW, 32'h0100_0400, 32'h070f_ffff);
   reg_add(`SEC_REG_GEAR_LEN_2, "GEAR_LEN_2", REG_RW, 32'h0000_2000, 32'h000f_ffff);
   reg_add(`SEC_REG_TIMING_CFG, "TIMING_CFG", REG_RW, 32'h0010_080f, 32'h001f_1f0f);
   reg_add(`SEC_REG_PHASE_CFG, "PHASE_CFG", REG_RW, 32'h0, 32'h0000_007f);

@@ -316,11 +316,25 @@ task automatic swap_wait_done(int max_polls = 400);
 endtask
 
 // Prologue of every test: trace, reset, decision and latency records cleared
+// GEAR_LEN_1 carries GAIN_GEARS, so a write of the gear length keeps it at
+// its reset value, or at +gain_gears=<n> when the run gives one
+localparam logic [31:0] GAIN_GEARS_MASK = 32'h7 << `SEC_GAIN_GEARS_LSB;
+int gain_gears_arg = -1;
+
+initial if (!$value$plusargs("gain_gears=%d", gain_gears_arg)) gain_gears_arg = -1;
+
+function automatic logic [31:0] gear_len_1_word(logic [31:0] len);
+  logic [31:0] gain = `SEC_GEAR_LEN_1_RESET & GAIN_GEARS_MASK;
+  if (gain_gears_arg >= 0) gain = (32'(gain_gears_arg) << `SEC_GAIN_GEARS_LSB) & GAIN_GEARS_MASK;
+  return (len & ~GAIN_GEARS_MASK) | gain;
+endfunction
+
 task automatic test_begin(string trace_path);
   if (trace_path != "") trace_open(trace_path);
   apply_reset(16);
   u_decision_sink.clear();
   u_txdac_sink.clear();
+  if (gain_gears_arg >= 0) mm_write(`SEC_REG_GEAR_LEN_1, gear_len_1_word(`SEC_GEAR_LEN_1_RESET));
 endtask
 
 task automatic test_end(string name);

@@ -60,7 +60,7 @@ task automatic training_short(int phase_beats);
   mm_write(`SEC_REG_CANCEL_LEN, phase_beats);
   mm_write(`SEC_REG_EQUALIZE_LEN, phase_beats);
   mm_write(`SEC_REG_GEAR_LEN_0, phase_beats / 4);
-  mm_write(`SEC_REG_GEAR_LEN_1, phase_beats / 4);
+  mm_write(`SEC_REG_GEAR_LEN_1, gear_len_1_word(phase_beats / 4));
   mm_write(`SEC_REG_GEAR_LEN_2, phase_beats / 4);
   training_checks_open();
 endtask

@@ -12,6 +12,6 @@ $(addprefix test-,$(TOP_TESTS_STARTUP)): test-%:
 	@flock $(STARTUP_TB_OUT)/small.lock $(MAKE) --no-print-directory $(STARTUP_TB_OUT)/small/Vsec_tb
 	@rm -f $(STARTUP_TB_OUT)/$*.trace
 	cd $(STARTUP_TB_OUT) && $(abspath $(STARTUP_TB_OUT))/small/Vsec_tb +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(TB_ARGS)
 	@test -s $(STARTUP_TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(STARTUP_TB_OUT)/$*.trace
