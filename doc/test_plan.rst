@@ -47,7 +47,8 @@ Unit tests
        and lane masks, group read and write, the wavefront exchange around M
      - in place
    * - sec_ffe, sec_fext
-     - residual, FFE output and latency, in-place update, first precursor
+     - residual, FFE output and latency, in-place update, updates marked for
+       the main tap alone, first precursor
        hold, swap index, the rounded and saturated 8-bit copy of every tap
        at shifts 0 to 15, INIT at a programmed main tap; FEXT tables and tail
        alignment, swap of each lag
@@ -61,8 +62,10 @@ Unit tests
      - every group write, FFE and DFE enable, shift and init pulse against a
        reference at both rates and three sizes and in the THP build; every
        freeze source, clip bursts, the snapshot hold, the first precursor
-       hold, INIT in mid-run; the filtered error decaying and the plain
-       error growing with FFE taps 0.6, 1, 0.6
+       hold, INIT in mid-run; with ``GAIN_GEARS`` changed now and then, the
+       FFE update marked for the main tap and no DFE or FEXT update in the
+       gain gears (``adapt_gain_400``, ``adapt_gain_thp_200``); the filtered
+       error decaying and the plain error growing with FFE taps 0.6, 1, 0.6
      - in place
    * - sec_train
      - phase order for master and slave, QUIET turn, CANCEL ratio check,
@@ -80,7 +83,10 @@ Unit tests
        with the live first-precursor hold, the phase kept in EQUALIZE for
        4,096 open eyes in a row, a closed eye restarting that wait, and lock
        at 100 ppm within 16,096 symbols (``timing_settle_400``,
-       ``timing_settle_200``)
+       ``timing_settle_200``); the gain gears of EQUALIZE keeping every eye
+       closed on clean PAM2, so the wait starts after them, with
+       ``GAIN_GEARS`` also raised and lowered inside the phase
+       (``timing_gain_400``, ``timing_gain_200``)
      - in place
    * - sec_diag
      - capture with the hold, packet format, every ``empty`` value, wrap,
@@ -149,7 +155,8 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
        chain_next_small, chain_next_long_span, chain_echo_full
    * - sec_ffe, sec_fext
      - ffe_lint, ffe_datapath_{400,200}, ffe_adapt_{400,200},
-       ffe_small_400, ffe_live_read_400, fext_datapath_{400,200},
+       ffe_small_400, ffe_live_read_400, ffe_gain_400, ffe_gain_small_200,
+       fext_datapath_{400,200},
        fext_group_{400,200}, fext_small_200
    * - sec_slicer
      - slicer_lint, slicer_ref, slicer_pam16_{400,200},
@@ -160,8 +167,8 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
    * - sec_adapt
      - adapt_lint, adapt_unit_{400,200}, adapt_unit_tiny_{400,200},
        adapt_unit_full_400, adapt_unit_thp_{400,200},
-       adapt_filtered_{400,200}, adapt_plain_400, step_finest_dfe,
-       step_finest_thp
+       adapt_filtered_{400,200}, adapt_plain_400, adapt_gain_400,
+       adapt_gain_thp_200, step_finest_dfe, step_finest_thp
    * - sec_train
      - train_lint, train_unit_{400,200}, train_roles_{400,200},
        train_checks_{400,200}, train_diverge_{400,200},
@@ -172,7 +179,7 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
      - timing_lint, timing_ref, timing_unit_{400,200}, timing_lock_{400,200},
        timing_sat_{400,200}, timing_modes_{400,200},
        timing_integral_{400,200}, timing_restart_{400,200},
-       timing_thp_unit_{400,200}, timing_thp_sat_400, timing_drift_{400,200},
+       timing_gain_{400,200}, timing_thp_unit_{400,200}, timing_thp_sat_400, timing_drift_{400,200},
        timing_step_{400,200}, timing_acquire_{400,200}, timing_spin_{400,200},
        timing_slip_400, timing_spin_2500_{400,200},
        timing_spin_5000_{400,200}, timing_x_{400,200} (from unknown state in

@@ -89,14 +89,18 @@ fix. The units, each with its own unit tests:
   a dither from a 20-bit LFSR per updater so that its expectation is exact, the canceller error filtered by a rounded 8-bit
   copy of the FFE taps (at the shift of `FILT_CFG`) in reversed time order,
   freezes on `CTRL.FREEZE`, swaps, `reset_req` and clip bursts, the
-  first-precursor hold and the INIT writes (FFE main tap from `FFE_INIT`)
+  first-precursor hold and the INIT writes (FFE main tap from `FFE_INIT`);
+  in the gain gears at the start of EQUALIZE (`GEAR_LEN_1.GAIN_GEARS`, reset
+  1) only the FFE main tap adapts, and the DFE, training feedback filter and
+  FEXT wait
 - the start-up sequencer (IDLE, INIT, CANCEL, QUIET, EQUALIZE, TRACK in the
   role order, and EXCHANGE before TRACK in the THP build, entered only when
   both ends have armed their precoder swap), eight gears per phase each twice
   as long as the one before, per-pair MSE, SNR and cancellation monitors with
   8 fraction bits below the sample, checks, divergence and retrain
 - the timing loop with lock detection, driving `phase_code` in slave mode,
-  which in EQUALIZE takes a decision only while the eye is open; with the
+  which in EQUALIZE takes a decision only while the eye is open and counts
+  every eye of the gain gears as closed; with the
   reset `FFE_HOLD` it keeps the phase still in EQUALIZE until the eye has
   been open for 4,096 decisions in a row, the first FFE precursor adapts
   freely until then and is held at its own live value from the first
