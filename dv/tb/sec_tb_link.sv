@@ -442,10 +442,10 @@ module sec_tb_link #(
     logic [31:0] ctrl = `SEC_CTRL_RESET;
     int round_trip = line_word_beats(line_rate) + u_link.round_trip() + 1 +
         side[MASTER].u_adc.LATENCY;
-    ctrl[`SEC_CTRL_RATE] = (line_rate == 200);
-    ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
     if (gain_gears_arg >= 0)
       mm_write(port, `SEC_REG_GEAR_LEN_1, gear_len_1_word(`SEC_GEAR_LEN_1_RESET));
+    ctrl[`SEC_CTRL_RATE] = (line_rate == 200);
+    ctrl[`SEC_CTRL_MASTER] = (port == MASTER);
     if (plain_setup) begin
       mm_write(port, `SEC_REG_CTRL, ctrl);
       return;

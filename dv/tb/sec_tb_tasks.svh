@@ -332,9 +332,9 @@ endfunction
 task automatic test_begin(string trace_path);
   if (trace_path != "") trace_open(trace_path);
   apply_reset(16);
+  if (gain_gears_arg >= 0) mm_write(`SEC_REG_GEAR_LEN_1, gear_len_1_word(`SEC_GEAR_LEN_1_RESET));
   u_decision_sink.clear();
   u_txdac_sink.clear();
-  if (gain_gears_arg >= 0) mm_write(`SEC_REG_GEAR_LEN_1, gear_len_1_word(`SEC_GEAR_LEN_1_RESET));
 endtask
 
 task automatic test_end(string name);

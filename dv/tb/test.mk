@@ -31,9 +31,6 @@ endef
 $(eval $(call tb_build,small,$(TB_SMALL)))
 $(eval $(call tb_build,full,))
 
-# TB_ARGS adds plusargs to a run, for example TB_ARGS=+gain_gears=0
-TB_ARGS ?=
-
 # Simulation, then the model check of the trace it wrote
 tb_size = $(if $(filter %_full,$(1)),full,small)
 tb_extra = $(if $(filter top_random_init,$(1)),+verilator+rand+reset+2)
@@ -44,7 +41,7 @@ $(addprefix test-,$(TOP_TESTS)): test-%: | $(TB_OUT)
 	    $(MAKE) --no-print-directory $(TB_OUT)/$(call tb_size,$*)/Vsec_tb
 	@rm -f $(TB_OUT)/$*.trace
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call tb_size,$*)/Vsec_tb +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(TB_ARGS) $(call tb_extra,$*)
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call tb_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
 
