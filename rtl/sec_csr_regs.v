@@ -75,6 +75,7 @@ module sec_csr_regs #(
     output wire [                        19:0] cfg_cancel_len,
     output wire [                        19:0] cfg_equalize_len,
     output wire [                        59:0] cfg_gear_len,
+    output wire [             `SEC_GEAR_W-1:0] cfg_gain_gears,
     output wire [                         4:0] cfg_cancel_check,
     output wire [                        23:0] cfg_mse_eq,
     output wire [                        23:0] cfg_mse_div,
@@ -256,9 +257,9 @@ module sec_csr_regs #(
       if (number >= SLOT_DELAY0 && number < SLOT_DELAY0 + PAIRS) slot_mask = 32'h0000_3F1F;
       if (number == SLOT_CLIP_CFG) slot_mask = 32'hFFFF_01FF;
       if (number == SLOT_CANCEL_LEN || number == SLOT_EQUALIZE_LEN || number == SLOT_GEAR_LEN_0 ||
-          number == SLOT_GEAR_LEN_1 || number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT ||
-          number == SLOT_LOCK_LIMIT)
+          number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT || number == SLOT_LOCK_LIMIT)
         slot_mask = 32'h000F_FFFF;
+      if (number == SLOT_GEAR_LEN_1) slot_mask = 32'h070F_FFFF;
       if (number == SLOT_CANCEL_CHECK) slot_mask = 32'h0000_001F;
       if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV) slot_mask = 32'h00FF_FFFF;
       if (number == SLOT_MSE_CFG) slot_mask = 32'h0000_000F;
@@ -487,6 +488,7 @@ module sec_csr_regs #(
   assign cfg_gear_len = {
     rw_reg[SLOT_GEAR_LEN_2][19:0], rw_reg[SLOT_GEAR_LEN_1][19:0], rw_reg[SLOT_GEAR_LEN_0][19:0]
   };
+  assign cfg_gain_gears = rw_reg[SLOT_GEAR_LEN_1][`SEC_GAIN_GEARS_LSB+:`SEC_GEAR_W];
   assign cfg_cancel_check = rw_reg[SLOT_CANCEL_CHECK][4:0];
   assign cfg_mse_eq = rw_reg[SLOT_MSE_EQ][23:0];
   assign cfg_mse_div = rw_reg[SLOT_MSE_DIV][23:0];
