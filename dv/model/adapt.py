@@ -1229,7 +1229,7 @@ class SegmentEngine:
     def _canceller_updates(self, b, cycle):
         j = b - CANCEL_LEAD
         quant, quant_known = self.ffe_quant.pop(j, (None, False))
-        powers, weights, main_known = self.rule_read.pop(j, (None, [0] * PAIRS, False))
+        powers, weights, main_known, armed = self.rule_read.pop(j, (None, [0] * PAIRS, False, None))
         offsets = self.offset_read.pop(j, 0)
         if not self._adapting(cycle):
             return
@@ -1250,11 +1250,15 @@ class SegmentEngine:
         group = j % GROUPS
         powers = powers[seq.state == CANCEL] if powers else [steprule.POWER_MIN] * PAIRS
         source = pad + j - ALIGN_OFFSET - self.data.align[max(j, 0)]
-        if self.shift("echo") != STEP_STOP:
+        # an average still filling after INIT gives the table step and adds nothing
+        armed = bool(armed and armed[seq.state == CANCEL])
+        if not armed:
+            weights = [0] * PAIRS
+        if self.shift("echo") != STEP_STOP and armed:
             self._land(cycle + 1, UPDATE, self._weight_landing(cycle + 1, powers))
         if self.controls.field(steprule.REG_STEP_RULE, 0, 1):
             self._rule_updates(cycle, j, direction, ok and (main_known or seq.state == CANCEL), group, source,
-                               powers, weights, offsets)
+                               powers, weights, offsets, armed)
             return
 
         shift = self.shift("echo")
@@ -1292,9 +1296,12 @@ class SegmentEngine:
         # CANCEL or not is told by the state of G
         powers = {cancel: [steprule.error_power(cancel, self.seq.res[p], self.seq.mse[p], main[p]) for p in range(PAIRS)]
                   for cancel in (True, False)}
-        self.rule_read[j] = (powers, list(self.weight), known)
+        leak = 1 << self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        armed = {True: self.seq.res_count >= leak, False: self.seq.mse_count >= leak}
+        self.rule_read[j] = (powers, list(self.weight), known, armed)
         if self.rule_log is not None:
-            self.rule_monitors[j] = (list(self.seq.res), list(self.seq.mse), main)
+            self.rule_monitors[j] = (list(self.seq.res), list(self.seq.mse), main, self.seq.res_count,
+                                     self.seq.mse_count)
 
     def _rule_offsets(self, b, cycle):
         self.offset_read[b - CANCEL_LEAD] = self.controls.field(steprule.REG_STEP_OFFSET, 0, 32)
@@ -1306,7 +1313,7 @@ class SegmentEngine:
         apply.label = f"W increment decided in cycle {landing - 1}"
         return apply
 
-    def _rule_updates(self, cycle, j, direction, ok, group, source, powers, weights, offsets):
+    def _rule_updates(self, cycle, j, direction, ok, group, source, powers, weights, offsets, armed):
         """Echo and NEXT updates with the step rule's quarter-bit shifts, the table as their cap."""
         shifts = {}
         for name in ("echo", "next"):
@@ -1316,7 +1323,8 @@ class SegmentEngine:
         if self.rule_log is not None:
             self.rule_log.append(dict(cycle=cycle, state=self.seq.state, monitors=self.rule_monitors.pop(j, None),
                                       powers=list(powers), weights=list(weights), echo=shifts["echo"],
-                                      next=shifts["next"], tables=(self.shift("echo"), self.shift("next"))))
+                                      next=shifts["next"], tables=(self.shift("echo"), self.shift("next")),
+                                      armed=armed))
         p_bits = self.step_p["echo"]
 
         # updates of a pair under capture are dropped and leave its word alone

@@ -205,6 +205,8 @@ class ScalarAdapt:
                 self.monitor_samples.setdefault(taken + 3, []).append(("mse", n))
         self.monitor_next = self.t0[0] if self.t0 else 0
         self.monitor_values = ([0] * PAIRS, [0] * PAIRS, [0] * PAIRS)
+        # samples in M and in Ares since INIT
+        self.monitor_counts = (0, 0)
         # canceller step rule: W_p after each landing, as (landing cycle, four values)
         self.weights = [(-1, [0] * PAIRS)]
         self.weight_cycles = [-1]
@@ -491,23 +493,28 @@ class ScalarAdapt:
         assert until + 1 >= self.monitor_next, "monitors asked out of cycle order"
         leak_address = sec("REG_MSE_CFG")
         mse, raw, res = self.monitor_values
+        taken, cancel = self.monitor_counts
         for cycle in range(self.monitor_next, until + 1):
             if self.state(cycle) == sec("ST_INIT") or self.state(cycle - 1) == sec("ST_INIT"):
                 if self.state(cycle) == sec("ST_INIT"):
                     mse, raw, res = [0] * PAIRS, [0] * PAIRS, [0] * PAIRS
+                    taken = cancel = 0
                 continue
             shift = self.bits(leak_address, 0, 4, cycle - 2)
             for kind, index in self.monitor_samples.get(cycle, ()):
                 if kind == "mse":
                     squares = [e * e for e in self.decision(index)[2]]
                     mse = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(mse, squares)]
+                    taken = min(taken + 1, 65535)
                 else:
                     trimmed = [(2 * self.trimmed(index, p)) ** 2 for p in range(PAIRS)]
                     squares = [v * v for v in self.residual(index)]
                     raw = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(raw, trimmed)]
                     res = [a + (((x << MONITOR_FRAC) - a) >> shift) for a, x in zip(res, squares)]
+                    cancel = min(cancel + 1, 65535)
         self.monitor_next = max(self.monitor_next, until + 1)
         self.monitor_values = (mse, raw, res)
+        self.monitor_counts = (taken, cancel)
         return mse, raw, res
 
     # canceller step rule
@@ -775,7 +782,13 @@ class ScalarAdapt:
         group = j % sec("UPDATE_GROUPS")
         powers = self._powers(decide)
         weights = self.weight(decide - sec("RULE_READ"))
-        if self.shift("echo", decide) != STOP:
+        # the average S_p comes from must have taken 2^LEAK samples since INIT
+        read = decide - sec("RULE_READ")
+        count = self.monitor_counts[1 if self.state(decide) == sec("ST_CANCEL") else 0]
+        armed = count >= 1 << self.bits(sec("REG_MSE_CFG"), 0, 4, read)
+        if not armed:
+            weights = [0] * PAIRS
+        if self.shift("echo", decide) != STOP and armed:
             self._add_weight(decide + 1, powers)
         if self.bits(sec("REG_STEP_RULE"), 0, 1, decide):
             self._rule_cancel(decide, j, error, group, powers, weights)

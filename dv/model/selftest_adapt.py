@@ -957,8 +957,8 @@ def random_adapting_trace(build, rng, rate, master, count=2600, rule=None):
             offsets = [int(v) & 0x3FF for v in rule.integers(-80, 60, 2)]
             add_writes(trace, free(rule_at(low, high)), [(sec("REG_STEP_OFFSET"), offsets[0] | offsets[1] << 16)])
         # a cap low enough to be reached, then one far above every W
-        add_writes(trace, free(rule_at(200, 1000)), [(sec("REG_W_CAP"), int(rule.integers(1, 64)))])
-        add_writes(trace, free(rule_at(1000, 1600)), [(sec("REG_W_CAP"), 0xFFFFFFFF)])
+        add_writes(trace, free(rule_at(100, 600)), [(sec("REG_W_CAP"), int(rule.integers(1, 8)))])
+        add_writes(trace, free(rule_at(1600, 2200)), [(sec("REG_W_CAP"), 0xFFFFFFFF)])
     add_writes(trace, free(at(1900, 2150)), [(REG_FFE_INIT, int(rng.integers(0x0800, 0x9000)))])
     for _ in range(3):
         add_writes(trace, free(at(300, 2400)), [(REG_FILT_CFG, int(rng.integers(0, 16)))])

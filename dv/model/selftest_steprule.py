@@ -17,22 +17,23 @@ CAP = sec("REG_W_CAP")
 WRITE_DELAY = 3
 
 # The zero line: with no signal the residual stays 0, so every CANCEL update
-# sees S = -32 and adds 2^8 (2^36 LSBs) to W. Update i of a CANCEL phase reads
-# W in G - 3, which holds updates 1 to i - 5, and the cap of 20 * 2^12 units of
-# 2^-4 stops W at 20 updates. With n = i - 5 the rule gives
-# -16 + lg(n * 2^36) - 112 + OFFSET = 16 + lg(n) + OFFSET, against table
-# shifts of 25 (echo) and 26 (NEXT).
+# sees S = -32. Update i of a CANCEL phase (one beat a cycle) is decided in
+# G = C + i - 1, C the first CANCEL cycle, and reads in G - 3 an Ares that holds
+# the samples of T0(j) from C - 5 landed by then, i - 6 of them. With LEAK 2 it
+# is armed from i = 10, and each armed update adds 2^8 (2^36 LSBs) to W. W in
+# G - 3 holds the updates up to i - 5, so n = i - 14 armed ones, and the cap of
+# 20 * 2^12 units of 2^-4 stops it at n = 20. The rule gives
+# -16 + lg(n * 2^36) - 112 + OFFSET = 16 + lg(n) + OFFSET against table shifts
+# of 25 (echo) and 26 (NEXT), and W = 0 gives the table shift.
 ZERO_TABLE = {"echo": 25, "next": 26}
 ZERO_OFFSET = {"echo": 80, "next": 84}
 ZERO_CAP_UPDATES = 20
-# lg(n) for n = 1 to 20
-LG = [0, 4, 6, 8, 9, 10, 11, 12, 12, 13, 13, 14, 14, 15, 15, 16, 16, 16, 16, 17]
-ECHO_SHIFTS = [100] * 5 + [100, 100, 102, 104, 105, 106, 107, 108, 108, 109,
-                           109, 110, 110, 111, 111, 112, 112, 112, 112, 113]
-NEXT_SHIFTS = [104] * 5 + [104, 104, 106, 108, 109, 110, 111, 112, 112, 113,
-                           113, 114, 114, 115, 115, 116, 116, 116, 116, 117]
-ECHO_CAPPED = 113
-NEXT_CAPPED = 117
+ZERO_LEAK = 2
+ZERO_ARMED = 10
+ZERO_FIRST_WEIGHT = 15
+# shifts for n = 1 to 20, from lg(n) = 0, 4, 6, 8, 9, 10, 11, 12, 12, 13, 13, 14, 14, 15, 15, 16, 16, 16, 16, 17
+ECHO_SHIFTS = [100, 100, 102, 104, 105, 106, 107, 108, 108, 109, 109, 110, 110, 111, 111, 112, 112, 112, 112, 113]
+NEXT_SHIFTS = [104, 104, 106, 108, 109, 110, 111, 112, 112, 113, 113, 114, 114, 115, 115, 116, 116, 116, 116, 117]
 
 
 def literal_cases(out):
@@ -82,6 +83,7 @@ def zero_line_trace(build):
     count = 1000
     items = [(CTRL, ctrl_word(MASTER=0, AUTO_RETRAIN=1)),
              (sec("REG_CANCEL_LEN"), 40),
+             (sec("REG_MSE_CFG"), ZERO_LEAK),
              (RULE, 1),
              (OFFSET, ZERO_OFFSET["echo"] | ZERO_OFFSET["next"] << 16),
              (CAP, ZERO_CAP_UPDATES << 12)]
@@ -126,20 +128,24 @@ def zero_line_case(out):
     expect(len(phases) >= 3 and inits >= 3, f"{len(phases)} CANCEL phases and {inits} INIT entries, "
                                             "the run must retrain at least twice")
     for number, phase in enumerate(phases):
-        expect(len(phase) >= 30, f"CANCEL phase {number} made {len(phase)} updates")
+        expect(len(phase) >= ZERO_FIRST_WEIGHT + ZERO_CAP_UPDATES, f"CANCEL phase {number} made {len(phase)} updates")
         for i, entry in enumerate(phase, start=1):
-            residual = entry["monitors"][0]
+            residual, _, _, count, _ = entry["monitors"]
             expect(residual == [0] * PAIRS, f"phase {number} update {i}: Ares {residual}, the zero line must keep 0")
+            expect(count == max(i - 6, 0), f"phase {number} update {i}: Ares holds {count} samples, "
+                                           f"by hand {max(i - 6, 0)}")
+            expect(entry["armed"] == (i >= ZERO_ARMED), f"phase {number} update {i}: armed {entry['armed']}")
             expect(entry["powers"] == [-32] * PAIRS, f"phase {number} update {i}: S {entry['powers']}")
-            n = min(max(i - 5, 0), ZERO_CAP_UPDATES)
+            n = min(max(i - ZERO_FIRST_WEIGHT + 1, 0), ZERO_CAP_UPDATES)
             expect(entry["weights"] == [n << 36] * PAIRS,
                    f"phase {number} update {i}: W {entry['weights']}, by hand {n << 36}")
-            echo = ECHO_SHIFTS[i - 1] if i <= len(ECHO_SHIFTS) else ECHO_CAPPED
-            nxt = NEXT_SHIFTS[i - 1] if i <= len(NEXT_SHIFTS) else NEXT_CAPPED
+            echo = ECHO_SHIFTS[n - 1] if n else 4 * ZERO_TABLE["echo"]
+            nxt = NEXT_SHIFTS[n - 1] if n else 4 * ZERO_TABLE["next"]
             expect(entry["echo"] == [echo] * PAIRS and entry["next"] == [nxt] * PAIRS,
                    f"phase {number} update {i}: shifts {entry['echo']} {entry['next']}, by hand {echo} {nxt}")
     print(f"zero line: {len(phases)} CANCEL phases of {[len(p) for p in phases]} updates, each from W = 0, "
-          f"capped at {ZERO_CAP_UPDATES} updates, shifts as worked by hand", file=out)
+          f"armed from update {ZERO_ARMED}, capped at {ZERO_CAP_UPDATES} updates, shifts as worked by hand",
+          file=out)
 
 
 def register_at(trace, address, cycle, reset):
@@ -172,7 +178,12 @@ def line_case(out):
     # W_p as it stands in every cycle, from the increments of the logged updates
     landings = {}
     for entry in log:
-        if entry["tables"][0] != steprule.STOP:
+        _, _, _, cancel_count, mse_count = entry["monitors"]
+        leak = register_at(trace, sec("REG_MSE_CFG"), entry["cycle"] - 3, sec("MSE_CFG_RESET")) & 15
+        entry["recomputed armed"] = (cancel_count if entry["state"] == CANCEL else mse_count) >= 1 << leak
+        expect(entry["armed"] == entry["recomputed armed"], f"update in cycle {entry['cycle']}: armed "
+                                                            f"{entry['armed']}, recomputed {not entry['armed']}")
+        if entry["tables"][0] != steprule.STOP and entry["armed"]:
             landings[entry["cycle"] + 1] = entry["powers"]
     weight = [0] * PAIRS
     standing = {}
@@ -190,7 +201,7 @@ def line_case(out):
     states = set()
     for number, entry in enumerate(log):
         cycle = entry["cycle"]
-        residual, mse, main = entry["monitors"]
+        residual, mse, main, _, _ = entry["monitors"]
         powers = []
         for p in range(PAIRS):
             if entry["state"] == CANCEL:
@@ -199,8 +210,8 @@ def line_case(out):
                 power = quarter_log(mse[p]) - 2 * quarter_log(max(abs(main[p]), 1)) + 24 if mse[p] else -32
             powers.append(min(80, max(-32, power)))
         expect(entry["powers"] == powers, f"update in cycle {cycle}: S {entry['powers']}, recomputed {powers}")
-        expect(entry["weights"] == standing[cycle - 3],
-               f"update in cycle {cycle}: W {entry['weights']}, recomputed {standing[cycle - 3]}")
+        weights = standing[cycle - 3] if entry["armed"] else [0] * PAIRS
+        expect(entry["weights"] == weights, f"update in cycle {cycle}: W {entry['weights']}, recomputed {weights}")
         word = register_at(trace, OFFSET, cycle - 1, sec("STEP_OFFSET_RESET"))
         for name, lsb, table in (("echo", 0, entry["tables"][0]), ("next", 16, entry["tables"][1])):
             offset = (word >> lsb & 0x3FF) - (0x400 if word >> (lsb + 9) & 1 else 0)
@@ -209,22 +220,29 @@ def line_case(out):
                 shift = None
                 if table != 31:
                     shift = 4 * table
-                    if standing[cycle - 3][p]:
-                        shift = max(shift, powers[p] // 2 + quarter_log(standing[cycle - 3][p]) - 112 + offset)
+                    if weights[p]:
+                        shift = max(shift, powers[p] // 2 + quarter_log(weights[p]) - 112 + offset)
                     shift = shift if shift < 124 else None
                 shifts.append(shift)
             expect(entry[name] == shifts, f"update in cycle {cycle}: {name} shifts {entry[name]}, recomputed {shifts}")
         states.add(entry["state"])
         if number and log[number - 1]["state"] == CANCEL and entry["state"] == EQUALIZE:
-            boundary = (log[number - 1], entry)
+            boundary = number
     expect(states == {CANCEL, EQUALIZE, TRACK}, f"the rule ran in states {sorted(states)} only")
     expect(boundary is not None, "no update crossed from CANCEL into EQUALIZE")
-    before, after = boundary
-    expect(all(after["weights"]) and after["powers"] != before["powers"],
-           "W must carry over into EQUALIZE while S changes to the slicer error")
-    print(f"line: {len(log)} updates recomputed from their monitors; at the CANCEL to EQUALIZE boundary "
-          f"(cycle {after['cycle']}) S goes from {before['powers']} to {after['powers']} with W carried over",
-          file=out)
+    # the first update on an armed M after that, with no INIT between, reads the W that CANCEL left
+    before = log[boundary - 1]
+    after = next((entry for entry in log[boundary:] if entry["armed"]), None)
+    expect(after is not None and not any(before["cycle"] < init <= after["cycle"] for init in engine.init_entries),
+           "M was never armed after CANCEL before the next INIT")
+    expect(before["armed"] and all(before["weights"]) and
+           all(a >= b for a, b in zip(after["weights"], before["weights"])),
+           f"W must carry over from CANCEL ({before['weights']}) to the first armed update after it "
+           f"({after['weights']})")
+    unarmed = sum(1 for entry in log[boundary:] if entry["cycle"] < after["cycle"])
+    print(f"line: {len(log)} updates recomputed from their monitors; after CANCEL (S {before['powers']}) "
+          f"{unarmed} updates take the table while M fills, then S is {after['powers']} in "
+          f"{'EQUALIZE' if after['state'] == EQUALIZE else 'TRACK'} with W carried over", file=out)
 
 
 def test_steprule(out):

@@ -35,6 +35,7 @@ MAX_GEAR = 7
 GEAR_LEN_ADDRESSES = (0x042, 0x04B, 0x04C)
 STEP_BASE = 0x060
 MONITOR_FRAC = sec("MON_FRAC")
+COUNT_MAX = (1 << 16) - 1
 
 # round(256 * log2(1 + f / 32)), half up
 LOG2_TABLE = [int(math.floor(256 * math.log2(1 + f / 32) + 0.5)) for f in range(32)]
@@ -115,6 +116,9 @@ class Sequencer:
         self.mse = [0] * PAIRS
         self.raw = [0] * PAIRS
         self.res = [0] * PAIRS
+        # samples each average holds since INIT, which arm the step rule
+        self.res_count = 0
+        self.mse_count = 0
         self.divergence = [0] * PAIRS
         self.unlocked = 0
         self.pending_samples = {}
@@ -170,10 +174,12 @@ class Sequencer:
         for kind, values in self.pending_samples.pop(cycle, ()):
             if kind == "mse":
                 self.mse = [leak(a, x, shift) for a, x in zip(self.mse, values)]
+                self.mse_count = min(self.mse_count + 1, COUNT_MAX)
             else:
                 raw, res = values
                 self.raw = [leak(a, x, shift) for a, x in zip(self.raw, raw)]
                 self.res = [leak(a, x, shift) for a, x in zip(self.res, res)]
+                self.res_count = min(self.res_count + 1, COUNT_MAX)
 
     # checks
 
@@ -317,6 +323,7 @@ class Sequencer:
             self.mse = [0] * PAIRS
             self.raw = [0] * PAIRS
             self.res = [0] * PAIRS
+            self.res_count = self.mse_count = 0
         elif state == INIT:
             self.pending_samples.pop(cycle, None)
         else:
