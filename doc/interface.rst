@@ -1197,6 +1197,8 @@ negative one whenever s exceeds P by more than the regressor's magnitude, so
 the finest steps would add a bias instead of a small step. With the dither
 every step the table can select moves a tap by the right amount on average,
 and the deviation of a single update is below one live LSB.
+With ``STEP_RULE.ENABLE`` set the echo and NEXT steps follow `Canceller
+steps`_ instead, with the table entry as their cap.
 
 The FFE forms its steps when a residual enters its update history, so::
 
@@ -1205,6 +1207,144 @@ The FFE forms its steps when a residual enters its update history, so::
 
 with ``s_FFE`` the FFE shift in cycle ``T0(i) + 5``, while the FFE update
 itself runs only if the FFE shift is not 31 in its decision cycle.
+
+Canceller steps
+~~~~~~~~~~~~~~~
+
+With ``STEP_RULE.ENABLE`` set, the echo and NEXT steps of victim pair p
+follow the weighted least-squares rate. A tap whose n-th update sees an error
+of RMS σ(n) is best served by the step ``sqrt(π/2) / (σ(n) * σx² * W(n))``,
+with σx² the symbol variance and W(n) the sum of ``1 / σ(k)²`` over its
+updates so far. We keep both factors as logarithms in quarter bits, one set
+per victim pair, shared by the echo chain of p and the three NEXT paths into
+p because all four adapt on ``ef_p``. The step table entry of the class then
+only caps the step, and FEXT, FFE and DFE keep the table as before. With
+``ENABLE`` clear every step is exactly the one of `Steps`_, and nothing below
+changes a coefficient.
+
+A logarithm in quarter bits is taken from the leading one and the two bits
+below it. For an integer x > 0 whose leading one is bit L::
+
+    lg(x) = 4 * L + ((4 * x) >> L) mod 4
+
+so bits below bit 0 count as zeros. For example lg(1) = 0, lg(3) = 6,
+lg(7) = 11 and lg(48) = 22.
+
+The error power ``S_p`` is ``log2 σ²`` in quarter bits, with σ in units of
+one sample LSB at the canceller input (the integer part of ``r_p``). In CANCEL
+it comes from the residual average ``Ares_p`` (14 fraction bits), and in the
+other states from the MSE average ``M_p`` (24 fraction bits) less the gain of
+the pair's FFE, which is taken as its main tap. So the filtered slicer error
+is referred back to the canceller input, and one offset serves every cable::
+
+    SC_p = lg(Ares_p) - 56
+    SE_p = lg(M_p) - 2 * lg(max(|F|, 1)) + 24
+    S_p  = min(80, max(-32, SC_p or SE_p))
+
+F is the upper 18 bits of the live ``F_p[FFE_PRE]`` as a signed integer
+(Q3.15, so |F| is at most 2^17). ``SC_p`` is used when the state is CANCEL
+and ``SE_p`` otherwise. An average of 0 gives ``S_p = -32``, the smallest
+value. The range -32 to 80 covers an error power from 2^-8 to 2^20
+squared sample LSBs. For example ``Ares_p = 3 * 2^14`` (a residual power of
+three squared LSBs) gives lg = 62 and ``S_p = 6``.
+
+The weight ``W_p`` is an unsigned 56-bit accumulator with 28 fraction bits.
+Every update of pair p adds ``2^(-S_p / 4)``, formed from the whole and
+quarter parts of ``S_p`` as::
+
+    q   = floor(S_p / 4)
+    f   = S_p - 4 * q
+    I_p = T[f] * 2^(20 - q)          T = 256, 215, 181, 152
+
+in LSBs of ``W_p`` (``T[f]`` is ``2^(-f/4)`` with 8 fraction bits), so
+``I_p`` runs from 2^8 (``S_p = -32``) to 2^-20 (``S_p = 80``) and is
+exact in the accumulator. ``W_p`` saturates at ``W_CAP * 2^24``, that is at
+``W_CAP`` units of 2^-4::
+
+    W_p <- min(W_p + I_p, W_CAP * 2^24)
+
+Reaching the cap is not an overflow and sets no flag. The cap is the step's
+floor in a long TRACK and keeps the accumulator's width bounded. Its reset
+value stands for a W of 2^22. A cap lowered below ``W_p`` takes effect at the
+next addition.
+
+The rule shift of class c (echo 0, NEXT 1) in quarter bits is::
+
+    R_pc = floor(S_p / 2) + lg(W_p) - 112 + OFFSET_c
+
+where ``lg(W_p) - 112`` is ``log2 W_p`` in quarter bits and ``OFFSET_c`` is
+the signed field ``STEP_OFFSET.ECHO`` or ``STEP_OFFSET.NEXT``. ``W_p`` counts
+every update of the pair, about eight times the W of one tap, and the offset
+takes up that factor with the symbol variance and ``sqrt(π/2)``:
+``log2(85 / 8) - log2(sqrt(π/2))`` is 3.08 bits, so the reset value of both
+fields is 12.
+
+The shift used combines the rule with the table. With t the table shift of
+the class (the ``GEARg`` field of `Steps`_):
+
+* t = 31 stops the class, as before.
+* Otherwise the shift is ``sh = 4 * t`` if the ``W_p`` it reads is 0, and
+  ``sh = max(4 * t, R_pc)`` if not. So the table entry is the coarsest
+  step allowed.
+* With ``si = floor(sh / 4)`` and ``f = sh - 4 * si``, a shift si of 31 or
+  more makes no update of that class for pair p. Otherwise the regressor is
+  scaled by ``m_f = 8, 7, 6, 5`` for f = 0, 1, 2, 3 (about ``8 * 2^(-f/4)``)
+  and the step of `Steps`_ applies with ``x * m_f`` in place of x and
+  ``si + 3`` in place of s::
+
+      Δ(x) = (x * m_f) * 2^(P - si - 3)                           if si + 3 <= P
+      Δ(x) = ((x * m_f) + (ρ mod 2^(si + 3 - P))) >>> (si + 3 - P)  otherwise
+
+P and ρ are those of `Steps`_ and `Dither`_. Such an update uses its dither
+word, and advances it by 19 steps, when ``si + 3 > P``. In the THP build
+``si + 3 - P`` reaches 21, and ``ρ mod 2^21`` is then ρ itself. Note that a
+rule shift equal to a table shift still differs from the table step in its
+dither, because the scaled regressor has three more bits.
+
+For example, an echo update in TRACK with ``S_p = 6``, ``W_p = 2^19`` (lg
+of the accumulator 188), ``OFFSET_0 = 12`` and a table shift of 17 has
+``R_p0 = 3 + 76 + 12 = 91``, so sh = 91, si = 22 and f = 3. In the DFE
+build (P = 17) the step is then ``(5 * x + (ρ mod 2^8)) >>> 8``.
+
+For the update of sample j, decided in ``G = T0(j + 31) + 15``, the values
+are read in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - As it stands in cycle
+   * - ``Ares_p``, ``M_p``, ``F_p[FFE_PRE]`` and ``W_p``
+     - G - 3
+   * - ``STEP_OFFSET``
+     - G - 1
+   * - the state (CANCEL picks ``SC_p``), ``STEP_RULE.ENABLE``, the table
+       shift and the conditions of the update
+     - G
+   * - ``W_CAP``
+     - G + 1
+
+The increment of the update decided in G lands at the end of G + 1, so
+``W_p`` read in G - 3 holds the increments of the updates decided in G - 5
+or earlier. At 400 MBd, for example, the shift of sample j uses a ``W_p``
+that holds the updates of samples up to j - 5. The increment of G is taken
+from the same ``S_p`` as its shift.
+
+``W_p`` is 0 after ``reset`` and is set to 0 at the end of every cycle whose
+state is INIT, which wins over an increment landing in that cycle. The
+update decided in G adds its increment if in G the state is CANCEL,
+EQUALIZE or TRACK, adaptation is not frozen and the echo table shift is not
+31. It adds whether ``ENABLE`` is set or not, whatever the NEXT table shift
+and si are, and also when the echo update is dropped for a snapshot. A swap,
+a freeze and the clip hold freeze adaptation, so they add nothing and leave
+``W_p`` as it is, and only INIT and ``reset`` clear it. A retrain therefore
+restarts every ``W_p`` from 0 and the first steps of CANCEL from the table.
+
+Note that the averages are cleared at INIT and fill with a time constant of
+``2^MSE_CFG.LEAK`` samples, so the first updates after INIT (and the first
+in EQUALIZE, because ``M_p`` takes no error in CANCEL or QUIET) see an error
+power below the true one and weigh their increments up to that factor
+higher.
 
 Dither
 ~~~~~~
@@ -2529,11 +2669,40 @@ ignore writes.
      - RW
      - see below
      - the same for gears 4 to 7
+   * - 0x080
+     - STEP_RULE
+     - 0
+     - ENABLE
+     - RW
+     - 0
+     - echo and NEXT steps follow `Canceller steps`_
+   * - 0x081
+     - STEP_OFFSET
+     - 9:0
+     - ECHO
+     - RW
+     - 00C
+     - signed offset of the echo rule shift, quarter bits
+   * -
+     -
+     - 25:16
+     - NEXT
+     - RW
+     - 00C
+     - signed offset of the NEXT rule shift, quarter bits
+   * - 0x082
+     - W_CAP
+     - 31:0
+     - CAP
+     - RW
+     - 4000000
+     - cap of every ``W_p``, in units of 2^-4
 
 Step-size classes c are echo 0, NEXT 1, FEXT 2, FFE 3, DFE 4; phases h are
 CANCEL 0, EQUALIZE 1, TRACK 2. A step of shift s changes a coefficient by
 2^-s times its regressor, and shift 31 stops the class. The reset values are
-the step table of `Steps`_.
+the step table of `Steps`_. With ``STEP_RULE.ENABLE`` set the echo and NEXT
+entries cap the rule shift of `Canceller steps`_.
 
 Interrupt
 ---------

@@ -121,6 +121,21 @@
 `define SEC_INIT_BEATS       8
 `define SEC_CAPTURE_SETTLE   4
 
+// Canceller step rule, quarter-bit logarithms
+`define SEC_RULE_S_MIN       -32
+`define SEC_RULE_S_MAX       80
+`define SEC_RULE_S_W         8
+`define SEC_RULE_CANCEL_BIAS 56
+`define SEC_RULE_MSE_BIAS    24
+`define SEC_RULE_W_W         56
+`define SEC_RULE_W_FRAC      28
+`define SEC_RULE_INC_TOP     20
+`define SEC_RULE_CAP_SHIFT   24
+`define SEC_RULE_OFFSET_W    10
+`define SEC_RULE_SHIFT_W     11
+`define SEC_RULE_READ        3
+`define SEC_RULE_MANTISSA_W  3
+
 // Monitors
 `define SEC_MSE_W            24
 `define SEC_MON_FRAC         8
@@ -144,6 +159,9 @@
 `define SEC_MSE_CFG_RESET    32'h0000_000A
 `define SEC_FFE_INIT_RESET   32'h0000_1400
 `define SEC_FILT_CFG_RESET   32'h0000_0007
+`define SEC_STEP_RULE_RESET  32'h0000_0000
+`define SEC_STEP_OFFSET_RESET 32'h000C_000C
+`define SEC_W_CAP_RESET      32'h0400_0000
 
 // Step table reset values, STEP_c_h_w at index 2(3c + h) + w
 `define SEC_STEP_RESET_0     32'h0C0B_0A0A
@@ -244,6 +262,9 @@
 `define SEC_REG_EXCHANGE_LEN 14'h04D
 `define SEC_REG_LINK         14'h04E
 `define SEC_REG_STEP0        14'h060
+`define SEC_REG_STEP_RULE    14'h080
+`define SEC_REG_STEP_OFFSET  14'h081
+`define SEC_REG_W_CAP        14'h082
 `define SEC_STEP_REGS        30
 
 `define SEC_ID_VALUE         32'h5345_4301

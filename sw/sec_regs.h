@@ -85,6 +85,9 @@
 #define SEC_REG_EXCHANGE_LEN  0x04Du
 #define SEC_REG_LINK          0x04Eu
 #define SEC_REG_STEP0         0x060u
+#define SEC_REG_STEP_RULE     0x080u
+#define SEC_REG_STEP_OFFSET   0x081u
+#define SEC_REG_W_CAP         0x082u
 #define SEC_STEP_REGS         30
 
 /* Per-pair registers, p = 0 to 3 */
@@ -294,6 +297,19 @@
 #define SEC_FILT_CFG_SHIFT_SHIFT        0
 #define SEC_FILT_CFG_SHIFT_MASK         0x0000000Fu
 #define SEC_FILT_CFG_RESET              0x00000007u
+
+/* Canceller step rule (STEP_OFFSET fields are signed quarter bits) */
+#define SEC_STEP_RULE_ENABLE_SHIFT      0
+#define SEC_STEP_RULE_ENABLE_MASK       0x00000001u
+#define SEC_STEP_RULE_RESET             0x00000000u
+#define SEC_STEP_OFFSET_ECHO_SHIFT      0
+#define SEC_STEP_OFFSET_ECHO_MASK       0x000003FFu
+#define SEC_STEP_OFFSET_NEXT_SHIFT      16
+#define SEC_STEP_OFFSET_NEXT_MASK       0x03FF0000u
+#define SEC_STEP_OFFSET_RESET           0x000C000Cu
+#define SEC_W_CAP_CAP_SHIFT             0
+#define SEC_W_CAP_CAP_MASK              0xFFFFFFFFu
+#define SEC_W_CAP_RESET                 0x04000000u
 
 /* Timing recovery */
 #define SEC_TIMING_CFG_PAIRS_SHIFT        0

@@ -152,6 +152,10 @@ def _fields(build):
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),
         ("EXCHANGE_LEN", sec("REG_EXCHANGE_LEN"), "LEN", 19, 0, "RW", 0x02000),
         ("LINK", sec("REG_LINK"), "PARTNER_ARMED", 0, 0, "RW", 0),
+        ("STEP_RULE", sec("REG_STEP_RULE"), "ENABLE", 0, 0, "RW", sec("STEP_RULE_RESET") & 1),
+        ("STEP_OFFSET", sec("REG_STEP_OFFSET"), "ECHO", 9, 0, "RW", sec("STEP_OFFSET_RESET") & 0x3FF),
+        ("STEP_OFFSET", sec("REG_STEP_OFFSET"), "NEXT", 25, 16, "RW", sec("STEP_OFFSET_RESET") >> 16 & 0x3FF),
+        ("W_CAP", sec("REG_W_CAP"), "CAP", 31, 0, "RW", sec("W_CAP_RESET")),
     ]
     resets = step_words()
     for c, class_name in enumerate(STEP_CLASSES):
