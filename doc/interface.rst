@@ -1283,8 +1283,9 @@ The shift used combines the rule with the table. With t the table shift of
 the class (the ``GEARg`` field of `Steps`_):
 
 * t = 31 stops the class, as before.
-* Otherwise the shift is ``sh = 4 * t`` if the ``W_p`` it reads is 0, and
-  ``sh = max(4 * t, R_pc)`` if not. So the table entry is the coarsest
+* Otherwise the shift is ``sh = 4 * t`` if the ``W_p`` it reads is 0 or
+  its average is not armed (see below), and ``sh = max(4 * t, R_pc)`` if
+  not. So the table entry is the coarsest
   step allowed.
 * With ``si = floor(sh / 4)`` and ``f = sh - 4 * si``, a shift si of 31 or
   more makes no update of that class for pair p. Otherwise the regressor is
@@ -1314,7 +1315,8 @@ are read in these cycles:
 
    * - Value
      - As it stands in cycle
-   * - ``Ares_p``, ``M_p``, ``F_p[FFE_PRE]`` and ``W_p``
+   * - ``Ares_p``, ``M_p``, ``F_p[FFE_PRE]``, ``W_p``, ``N_A``, ``N_M`` and
+       ``MSE_CFG.LEAK``
      - G - 3
    * - ``STEP_OFFSET``
      - G - 1
@@ -1334,17 +1336,29 @@ from the same ``S_p`` as its shift.
 state is INIT, which wins over an increment landing in that cycle. The
 update decided in G adds its increment if in G the state is CANCEL,
 EQUALIZE or TRACK, adaptation is not frozen and the echo table shift is not
-31. It adds whether ``ENABLE`` is set or not, whatever the NEXT table shift
+31, and if the average it uses is armed. It adds whether ``ENABLE`` is set or not, whatever the NEXT table shift
 and si are, and also when the echo update is dropped for a snapshot. A swap,
 a freeze and the clip hold freeze adaptation, so they add nothing and leave
 ``W_p`` as it is, and only INIT and ``reset`` clear it. A retrain therefore
 restarts every ``W_p`` from 0 and the first steps of CANCEL from the table.
 
-Note that the averages are cleared at INIT and fill with a time constant of
-``2^MSE_CFG.LEAK`` samples, so the first updates after INIT (and the first
-in EQUALIZE, because ``M_p`` takes no error in CANCEL or QUIET) see an error
-power below the true one and weigh their increments up to that factor
-higher.
+An average is cleared at INIT and fills with a time constant of
+``2^MSE_CFG.LEAK`` samples, and until then it reads far below the error
+power. Its increments would then outweigh everything after them, so an
+update takes the rule only from an armed average. ``N_A`` counts the samples
+that ``Ares_p`` includes as it stands in a cycle (the CANCEL samples since the
+last INIT, the same for every pair), and ``N_M`` the decisions that ``M_p``
+includes. Each is a 16-bit count that stops at 65,535 and is 0 after
+``reset`` and in every cycle whose state is INIT, like the averages. An
+average is armed in cycle t if its count in t is at least
+``2^MSE_CFG.LEAK``, with LEAK as it stands in t. The update decided in G
+reads the arming of the average it would use (``Ares_p`` when the state of G
+is CANCEL, ``M_p`` otherwise) in G - 3, with the averages. While that average
+is not armed, the update adds nothing to ``W_p`` and its shift is the table
+shift, exactly as with ``W_p`` at 0. For example, with LEAK at 10 the first
+1,024 samples of CANCEL after INIT take the table steps, and so do the first
+1,024 decisions of EQUALIZE, because ``M_p`` takes no error in CANCEL or
+QUIET.
 
 Dither
 ~~~~~~
@@ -2976,6 +2990,16 @@ Adaptation, training and diagnostics talk over these signals:
        and ``FILT_CFG.SHIFT`` as it stands in t - 1, 4 x 32 x 8 bits, tap k
        of pair p at
        ``[8 * (32 * p + k) +: 8]``
+   * - ``ffe_main_tap``
+     - sec_ffe
+     - sec_adapt
+     - as held
+     - upper 18 bits of the live ``F_p[FFE_PRE]`` of cycle t, 4 x 18 bits
+   * - ``res_power``, ``error_power``
+     - sec_train
+     - sec_adapt
+     - as held
+     - ``Ares_p`` and ``M_p`` of cycle t, 4 x 39 bits each
    * - ``train_state``, ``train_gear``
      - sec_train
      - sec_adapt, sec_top
