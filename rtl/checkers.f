@@ -11,6 +11,7 @@ rtl/checkers/sec_slicer_chk.sv
 rtl/checkers/sec_slicer_bank_chk.sv
 rtl/checkers/sec_adapt_chk.sv
 rtl/checkers/sec_adapt_group_chk.sv
+rtl/checkers/sec_adapt_step_chk.sv
 rtl/checkers/sec_train_chk.sv
 rtl/checkers/sec_train_monitor_chk.sv
 rtl/checkers/sec_timing_chk.sv

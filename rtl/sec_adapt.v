@@ -37,6 +37,10 @@ module sec_adapt #(
     input wire                         timing_settled,
     input wire [                 15:0] cfg_clip_holdoff,
     input wire [`SEC_STEP_REGS*32-1:0] cfg_step,
+    input wire                         cfg_rule_enable,
+    input wire [  `SEC_RULE_OFS_W-1:0] cfg_rule_echo,
+    input wire [  `SEC_RULE_OFS_W-1:0] cfg_rule_next,
+    input wire [                 31:0] cfg_rule_cap,
 
     input wire                  swap_pending,
     input wire                  mm_drain,
@@ -65,6 +69,13 @@ module sec_adapt #(
     input wire [`SEC_PAIRS*`SEC_ERR_W-1:0] slc_error,
 
     input wire [`SEC_PAIRS*`SEC_FFE_TAPS*`SEC_FFEQ_W-1:0] ffe_live_q,
+
+    // Step rule inputs: monitor averages and the FFE main taps
+    input wire [`SEC_PAIRS*`SEC_POWER_W-1:0] res_power,
+    input wire [`SEC_PAIRS*`SEC_POWER_W-1:0] error_power,
+    input wire [ `SEC_PAIRS*`SEC_COEF_W-1:0] ffe_main_tap,
+    input wire                               res_armed,
+    input wire                               error_armed,
 
     // Echo and NEXT group ports
     output wire [                                                    2:0] echo_grp_index,
@@ -158,6 +169,9 @@ module sec_adapt #(
   wire [                    PAIRS-1:0] ffe_enable;
   wire [                    PAIRS-1:0] dfe_enable;
   wire                                 capture;
+  wire                                 cancel_adds;
+  wire [                          4:0] echo_table;
+  wire [                          4:0] next_table;
 
   generate
     for (g = 0; g < PAIRS; g = g + 1) begin : g_sign
@@ -201,6 +215,9 @@ module sec_adapt #(
       .next_shift      (next_shift),
       .cancel_wr_index (echo_grp_wr_index),
       .rgr_lag         (rgr_lag),
+      .cancel_adds     (cancel_adds),
+      .echo_table      (echo_table),
+      .next_table      (next_table),
       .fext_index      (fext_index),
       .fext_group      (fext_group),
       .fext_update     (fext_update),
@@ -249,6 +266,54 @@ module sec_adapt #(
     end
   endgenerate
 
+  // Step rule per victim pair
+  wire [  PAIRS-1:0] rule_scaled;
+  wire [PAIRS*6-1:0] echo_rule_shift;
+  wire [PAIRS*2-1:0] echo_mantissa;
+  wire [  PAIRS-1:0] echo_stop;
+  wire [PAIRS*6-1:0] next_rule_shift;
+  wire [PAIRS*2-1:0] next_mantissa;
+  wire [  PAIRS-1:0] next_stop;
+
+  generate
+    for (g = 0; g < VICTIMS; g = g + 1) begin : g_step
+      sec_adapt_step u_step (
+          .clk            (clk),
+          .reset          (reset),
+          .cfg_enable     (cfg_rule_enable),
+          .cfg_offset_echo(cfg_rule_echo),
+          .cfg_offset_next(cfg_rule_next),
+          .cfg_cap        (cfg_rule_cap),
+          .train_state    (train_state),
+          .res_power      (res_power[g*`SEC_POWER_W+:`SEC_POWER_W]),
+          .error_power    (error_power[g*`SEC_POWER_W+:`SEC_POWER_W]),
+          .main_tap       (ffe_main_tap[g*`SEC_COEF_W+:`SEC_COEF_W]),
+          .res_armed      (res_armed),
+          .error_armed    (error_armed),
+          .adds           (cancel_adds),
+          .table_echo     (echo_table),
+          .table_next     (next_table),
+          .scaled         (rule_scaled[g]),
+          .echo_shift     (echo_rule_shift[6*g+:6]),
+          .echo_mantissa  (echo_mantissa[2*g+:2]),
+          .echo_stop      (echo_stop[g]),
+          .next_shift     (next_rule_shift[6*g+:6]),
+          .next_mantissa  (next_mantissa[2*g+:2]),
+          .next_stop      (next_stop[g])
+      );
+    end
+
+    for (g = VICTIMS; g < PAIRS; g = g + 1) begin : g_step_idle
+      assign rule_scaled[g] = 1'b0;
+      assign echo_rule_shift[6*g+:6] = 6'd0;
+      assign echo_mantissa[2*g+:2] = 2'd0;
+      assign echo_stop[g] = 1'b0;
+      assign next_rule_shift[6*g+:6] = 6'd0;
+      assign next_mantissa[2*g+:2] = 2'd0;
+      assign next_stop[g] = 1'b0;
+    end
+  endgenerate
+
   // Echo chains
   wire [PAIRS-1:0] echo_saturated;
 
@@ -259,15 +324,19 @@ module sec_adapt #(
           .TAPS      (ECHO_TAPS),
           .SYM_W     (SYM_W),
           .STEP_POINT(CANCEL_POINT),
-          .DITHER    (`SEC_DITHER_ECHO + g)
+          .DITHER    (`SEC_DITHER_ECHO + g),
+          .RULE      (1)
       ) u_group (
           .clk        (clk),
           .reset      (reset),
-          .update     (echo_update[g]),
+          .update     (echo_update[g] && !echo_stop[g]),
           .negative   (cancel_negative[g]),
           .shift      (echo_shift),
           .group      (cancel_group),
           .clear      (init_clear),
+          .scaled     (rule_scaled[g]),
+          .rule_shift (echo_rule_shift[6*g+:6]),
+          .mantissa   (echo_mantissa[2*g+:2]),
           .rd_data    (echo_grp_rd_data[g*ECHO_GROUP*LIVE_W+:ECHO_GROUP*LIVE_W]),
           .regressor  (rgr_echo[g*ECHO_GROUP*SYM_W+:ECHO_GROUP*SYM_W]),
           .level_entry({ECHO_GROUP{1'b0}}),
@@ -295,15 +364,19 @@ module sec_adapt #(
           .TAPS      (NEXT_TAPS),
           .SYM_W     (SYM_W),
           .STEP_POINT(CANCEL_POINT),
-          .DITHER    (`SEC_DITHER_NEXT + g)
+          .DITHER    (`SEC_DITHER_NEXT + g),
+          .RULE      (1)
       ) u_group (
           .clk        (clk),
           .reset      (reset),
-          .update     (next_update[g/(PAIRS-1)]),
+          .update     (next_update[g/(PAIRS-1)] && !next_stop[g/(PAIRS-1)]),
           .negative   (cancel_negative[g/(PAIRS-1)]),
           .shift      (next_shift),
           .group      (cancel_group),
           .clear      (init_clear),
+          .scaled     (rule_scaled[g/(PAIRS-1)]),
+          .rule_shift (next_rule_shift[6*(g/(PAIRS-1))+:6]),
+          .mantissa   (next_mantissa[2*(g/(PAIRS-1))+:2]),
           .rd_data    (next_grp_rd_data[g*NEXT_GROUP*LIVE_W+:NEXT_GROUP*LIVE_W]),
           .regressor  (rgr_next[g*NEXT_GROUP*SYM_W+:NEXT_GROUP*SYM_W]),
           .level_entry({NEXT_GROUP{1'b0}}),
@@ -348,6 +421,9 @@ module sec_adapt #(
           .shift      (fext_shift),
           .group      (fext_group),
           .clear      (init_clear),
+          .scaled     (1'b0),
+          .rule_shift (6'd0),
+          .mantissa   (2'd0),
           .rd_data    (fext_grp_rd_data[g*FEXT_ENTRIES*LIVE_W+:FEXT_ENTRIES*LIVE_W]),
           .regressor  (fext_regressor[AGGRESSOR*FEXT_ENTRIES*FEXT_W+:FEXT_ENTRIES*FEXT_W]),
           .level_entry(fext_level_entry),

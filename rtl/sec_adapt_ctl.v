@@ -57,6 +57,11 @@ module sec_adapt_ctl #(
     output wire [           2:0] cancel_wr_index,
     output wire [           5:0] rgr_lag,
 
+    // Step rule: the weight adds in G, the table shifts follow in G + 1
+    output wire       cancel_adds,
+    output wire [4:0] echo_table,
+    output wire [4:0] next_table,
+
     // FEXT pipeline
     output wire [                                                            2:0] fext_index,
     output wire [                                                            2:0] fext_group,
@@ -393,6 +398,9 @@ module sec_adapt_ctl #(
   assign echo_shift       = echo_shift_reg;
   assign next_shift       = next_shift_reg;
   assign cancel_wr_index  = cancel_wr_index_reg;
+  assign cancel_adds      = cancel_decide && class_run[CLASS_ECHO];
+  assign echo_table       = echo_shift_decided_reg;
+  assign next_table       = next_shift_decided_reg;
   assign rgr_lag          = rgr_lag_reg;
 
   assign fext_index       = fext_index_reg;

@@ -84,6 +84,10 @@ module sec_csr #(
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
     output wire [       `SEC_STEP_REGS*32-1:0] cfg_step,
+    output wire                                cfg_rule_enable,
+    output wire [         `SEC_RULE_OFS_W-1:0] cfg_rule_echo,
+    output wire [         `SEC_RULE_OFS_W-1:0] cfg_rule_next,
+    output wire [                        31:0] cfg_rule_cap,
     output wire [                        19:0] cfg_exchange_len,
     output wire                                partner_armed,
     output wire                                precoder_armed,
@@ -298,6 +302,10 @@ module sec_csr #(
       .cfg_capture_count(cfg_capture_count),
       .cfg_capture_pair (cfg_capture_pair),
       .cfg_step         (cfg_step),
+      .cfg_rule_enable  (cfg_rule_enable),
+      .cfg_rule_echo    (cfg_rule_echo),
+      .cfg_rule_next    (cfg_rule_next),
+      .cfg_rule_cap     (cfg_rule_cap),
       .cfg_exchange_len (cfg_exchange_len),
       .partner_armed    (partner_armed)
   );

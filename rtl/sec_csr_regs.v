@@ -95,6 +95,10 @@ module sec_csr_regs #(
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
     output wire [       `SEC_STEP_REGS*32-1:0] cfg_step,
+    output wire                                cfg_rule_enable,
+    output wire [         `SEC_RULE_OFS_W-1:0] cfg_rule_echo,
+    output wire [         `SEC_RULE_OFS_W-1:0] cfg_rule_next,
+    output wire [                        31:0] cfg_rule_cap,
     output wire [                        19:0] cfg_exchange_len,
     output wire                                partner_armed
 );
@@ -138,7 +142,10 @@ module sec_csr_regs #(
   localparam SLOT_GEAR_LEN_2 = 27;
   localparam SLOT_LOCK_LIMIT = 28;
   localparam SLOT_STEP0 = 29;
-  localparam SLOTS = SLOT_STEP0 + STEPS;
+  localparam SLOT_STEP_RULE = SLOT_STEP0 + STEPS;
+  localparam SLOT_STEP_OFFSET = SLOT_STEP_RULE + 1;
+  localparam SLOT_W_CAP = SLOT_STEP_RULE + 2;
+  localparam SLOTS = SLOT_STEP_RULE + 3;
   localparam SLOT_W = 6;
   localparam [SLOT_W-1:0] NO_SLOT = {SLOT_W{1'b1}};
 
@@ -170,6 +177,9 @@ module sec_csr_regs #(
         `SEC_REG_LOCK_CFG:     slot_of = SLOT_LOCK_CFG;
         `SEC_REG_LOCK_LIMIT:   slot_of = SLOT_LOCK_LIMIT;
         `SEC_REG_CAPTURE_CFG:  slot_of = SLOT_CAPTURE_CFG;
+        `SEC_REG_STEP_RULE:    slot_of = SLOT_STEP_RULE;
+        `SEC_REG_STEP_OFFSET:  slot_of = SLOT_STEP_OFFSET;
+        `SEC_REG_W_CAP:        slot_of = SLOT_W_CAP;
         default: begin
           if (index[7:2] == ADDR_TRIM0[7:2]) slot_of = SLOT_TRIM0 + {4'd0, index[1:0]};
           if (index[7:2] == ADDR_DELAY0[7:2]) slot_of = SLOT_DELAY0 + {4'd0, index[1:0]};
@@ -242,7 +252,11 @@ module sec_csr_regs #(
       if (number == SLOT_TIMING_CFG) slot_reset = 32'h0010_080F;
       if (number == SLOT_LOCK_CFG) slot_reset = 32'h0000_0100;
       if (number == SLOT_CAPTURE_CFG) slot_reset = 32'h0140_0000;
-      if (number >= SLOT_STEP0) slot_reset = step_reset(number - SLOT_STEP0);
+      if (number >= SLOT_STEP0 && number < SLOT_STEP_RULE)
+        slot_reset = step_reset(number - SLOT_STEP0);
+      if (number == SLOT_STEP_RULE) slot_reset = `SEC_STEP_RULE_RESET;
+      if (number == SLOT_STEP_OFFSET) slot_reset = `SEC_STEP_OFFSET_RESET;
+      if (number == SLOT_W_CAP) slot_reset = `SEC_W_CAP_RESET;
     end
   endfunction
 
@@ -269,7 +283,10 @@ module sec_csr_regs #(
       if (number == SLOT_PHASE_CFG) slot_mask = 32'h0000_007F;
       if (number == SLOT_LOCK_CFG) slot_mask = 32'h0000_FFFF;
       if (number == SLOT_CAPTURE_CFG) slot_mask = 32'h31FF_01FF;
-      if (number >= SLOT_STEP0) slot_mask = 32'h1F1F_1F1F;
+      if (number >= SLOT_STEP0 && number < SLOT_STEP_RULE) slot_mask = 32'h1F1F_1F1F;
+      if (number == SLOT_STEP_RULE) slot_mask = 32'h0000_0001;
+      if (number == SLOT_STEP_OFFSET) slot_mask = 32'h03FF_03FF;
+      if (number == SLOT_W_CAP) slot_mask = 32'hFFFF_FFFF;
     end
   endfunction
 
@@ -506,5 +523,9 @@ module sec_csr_regs #(
   assign cfg_capture_first = rw_reg[SLOT_CAPTURE_CFG][8:0];
   assign cfg_capture_count = rw_reg[SLOT_CAPTURE_CFG][24:16];
   assign cfg_capture_pair = rw_reg[SLOT_CAPTURE_CFG][29:28];
+  assign cfg_rule_enable = rw_reg[SLOT_STEP_RULE][0];
+  assign cfg_rule_echo = rw_reg[SLOT_STEP_OFFSET][`SEC_RULE_OFS_W-1:0];
+  assign cfg_rule_next = rw_reg[SLOT_STEP_OFFSET][16+:`SEC_RULE_OFS_W];
+  assign cfg_rule_cap = rw_reg[SLOT_W_CAP];
 
 endmodule

@@ -131,14 +131,16 @@
 `define SEC_RULE_W_FRAC      28
 `define SEC_RULE_INC_TOP     20
 `define SEC_RULE_CAP_SHIFT   24
-`define SEC_RULE_OFFSET_W    10
+`define SEC_RULE_OFS_W       10
 `define SEC_RULE_SHIFT_W     11
 `define SEC_RULE_READ        3
 `define SEC_RULE_MANTISSA_W  3
+`define SEC_ARM_W            16
 
 // Monitors
 `define SEC_MSE_W            24
 `define SEC_MON_FRAC         8
+`define SEC_POWER_W          39
 `define SEC_SNR_W            16
 `define SEC_MSE_LAND         15
 `define SEC_CANCEL_MON_LAND  8

@@ -27,6 +27,7 @@ rtl/sec_adapt.v
 rtl/sec_adapt_ctl.v
 rtl/sec_adapt_error.v
 rtl/sec_adapt_group.v
+rtl/sec_adapt_step.v
 rtl/sec_dither.v
 rtl/sec_dither_carry.v
 rtl/sec_train.v

@@ -52,6 +52,7 @@ module sec_ffe #(
     output wire                                            ffe_valid,
     output wire [           `SEC_PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out,
     output wire [`SEC_PAIRS*`SEC_FFE_TAPS*`SEC_FFEQ_W-1:0] live_q,
+    output wire [              `SEC_PAIRS*`SEC_COEF_W-1:0] main_tap,
     output wire                                            ovf_ffe
 );
 
@@ -345,6 +346,7 @@ module sec_ffe #(
           .rd_data     (pair_rd_data[COEF_W*g+:COEF_W]),
           .out_data    (ffe_out[OUT_W*g+:OUT_W]),
           .live_q      (live_q[Q_W*STRIDE*g+:Q_W*TAPS]),
+          .main_tap    (main_tap[COEF_W*g+:COEF_W]),
           .out_sat     (out_sat[g]),
           .upd_sat     (upd_sat[g])
       );

@@ -41,6 +41,7 @@ module sec_ffe_pair #(
     output wire [      `SEC_COEF_W-1:0] rd_data,
     output wire [   `SEC_FFE_OUT_W-1:0] out_data,
     output wire [ TAPS*`SEC_FFEQ_W-1:0] live_q,
+    output wire [      `SEC_COEF_W-1:0] main_tap,
     output wire                         out_sat,
     output wire                         upd_sat
 );
@@ -348,5 +349,6 @@ module sec_ffe_pair #(
   assign out_sat  = out_sat_reg;
   assign upd_sat  = upd_sat_reg;
   assign rd_data  = rd_reg;
+  assign main_tap = live_flat[PRE*COEF_W+:COEF_W];
 
 endmodule

@@ -115,6 +115,10 @@ module sec_top #(
   wire [8:0] cfg_capture_count;
   wire [1:0] cfg_capture_pair;
   wire [`SEC_STEP_REGS*32-1:0] cfg_step;
+  wire cfg_rule_enable;
+  wire [`SEC_RULE_OFS_W-1:0] cfg_rule_echo;
+  wire [`SEC_RULE_OFS_W-1:0] cfg_rule_next;
+  wire [31:0] cfg_rule_cap;
   wire cmd_start;
   wire cmd_halt;
   wire cmd_capture;
@@ -161,6 +165,7 @@ module sec_top #(
   wire ffe_valid;
   wire [PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out;
   wire [PAIRS*`SEC_FFE_TAPS*`SEC_FFEQ_W-1:0] ffe_live_q;
+  wire [PAIRS*`SEC_COEF_W-1:0] ffe_main_tap;
   wire [PAIRS*TAIL_W-1:0] fext_tail;
   wire [FEXT_TABLE_W-1:0] fext_table;
   wire dec_valid;
@@ -191,6 +196,10 @@ module sec_top #(
   wire train_done;
   wire [PAIRS*`SEC_SNR_W-1:0] snr;
   wire [PAIRS*`SEC_MSE_W-1:0] mse;
+  wire [PAIRS*`SEC_POWER_W-1:0] res_power;
+  wire [PAIRS*`SEC_POWER_W-1:0] error_power;
+  wire res_armed;
+  wire error_armed;
   wire tx_quiet = cfg_quiet | (train_state == `SEC_ST_QUIET);
   wire slice_pam2 = train_state == `SEC_ST_EQUALIZE || train_state == `SEC_ST_EXCHANGE;
   wire exchange_pass;
@@ -328,6 +337,10 @@ module sec_top #(
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
       .cfg_step               (cfg_step),
+      .cfg_rule_enable        (cfg_rule_enable),
+      .cfg_rule_echo          (cfg_rule_echo),
+      .cfg_rule_next          (cfg_rule_next),
+      .cfg_rule_cap           (cfg_rule_cap),
       .cfg_exchange_len       (cfg_exchange_len),
       .partner_armed          (partner_armed),
       .precoder_armed         (precoder_armed),
@@ -525,6 +538,7 @@ module sec_top #(
       .ffe_valid    (ffe_valid),
       .ffe_out      (ffe_out),
       .live_q       (ffe_live_q),
+      .main_tap     (ffe_main_tap),
       .ovf_ffe      (ovf_ffe)
   );
 
@@ -672,7 +686,11 @@ module sec_top #(
       .set_ready       (set_ready),
       .set_ready_event (set_ready_event),
       .snr             (snr),
-      .mse             (mse)
+      .mse             (mse),
+      .res_power       (res_power),
+      .error_power     (error_power),
+      .res_armed       (res_armed),
+      .error_armed     (error_armed)
   );
 
   sec_adapt #(
@@ -695,6 +713,10 @@ module sec_top #(
       .timing_settled   (timing_settled),
       .cfg_clip_holdoff (cfg_clip_holdoff),
       .cfg_step         (cfg_step),
+      .cfg_rule_enable  (cfg_rule_enable),
+      .cfg_rule_echo    (cfg_rule_echo),
+      .cfg_rule_next    (cfg_rule_next),
+      .cfg_rule_cap     (cfg_rule_cap),
       .swap_pending     (swap_pending),
       .mm_drain         (mm_drain),
       .diag_hold        (diag_hold),
@@ -712,6 +734,11 @@ module sec_top #(
       .slc_valid        (m_decision_valid),
       .slc_error        (slc_error),
       .ffe_live_q       (ffe_live_q),
+      .res_power        (res_power),
+      .error_power      (error_power),
+      .ffe_main_tap     (ffe_main_tap),
+      .res_armed        (res_armed),
+      .error_armed      (error_armed),
       .echo_grp_index   (echo_grp_index),
       .echo_grp_rd_data (echo_grp_rd_data),
       .echo_grp_wr_en   (echo_grp_wr_en),

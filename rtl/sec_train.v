@@ -65,7 +65,14 @@ module sec_train #(
     output wire                             set_ready,
     output wire                             set_ready_event,
     output wire [`SEC_PAIRS*`SEC_SNR_W-1:0] snr,
-    output wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse
+    output wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
+
+    // Residual and error averages for the canceller step rule, each armed
+    // once it holds 2^LEAK samples since INIT
+    output wire [`SEC_PAIRS*`SEC_POWER_W-1:0] res_power,
+    output wire [`SEC_PAIRS*`SEC_POWER_W-1:0] error_power,
+    output wire                               res_armed,
+    output wire                               error_armed
 );
 
   localparam PAIRS = `SEC_PAIRS;
@@ -74,7 +81,7 @@ module sec_train #(
   localparam MSE_W = `SEC_MSE_W;
   localparam SNR_W = `SEC_SNR_W;
   localparam LEN_W = 20;
-  localparam POWER_W = 31 + `SEC_MON_FRAC;
+  localparam POWER_W = `SEC_POWER_W;
   localparam SHIFT_W = 5;
 
   // The beat position saturates above the longest phase, so the phase end
@@ -106,11 +113,6 @@ module sec_train #(
 
   // Monitors
   wire [PAIRS*POWER_W-1:0] raw_power;
-  wire [PAIRS*POWER_W-1:0] res_power;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAIRS*POWER_W-1:0] error_power;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [PAIRS*MSE_W-1:0] mse_all;
   wire [PAIRS*SNR_W-1:0] snr_all;
   wire [PAIRS-1:0] diverge_pair;
@@ -150,6 +152,44 @@ module sec_train #(
       assign diverge_pair[p] = 1'b0;
     end
   endgenerate
+
+  // Samples in the averages since INIT, landing with them two cycles after the take
+  localparam ARM_W = `SEC_ARM_W;
+
+  reg [1:0] res_take_reg;
+  reg [1:0] err_take_reg;
+  reg [ARM_W-1:0] res_count_reg;
+  reg [ARM_W-1:0] res_count_next;
+  reg [ARM_W-1:0] err_count_reg;
+  reg [ARM_W-1:0] err_count_next;
+
+  always @* begin
+    res_count_next = res_count_reg;
+    err_count_next = err_count_reg;
+    if (res_take_reg[1] && res_count_reg != {ARM_W{1'b1}}) res_count_next = res_count_reg + 1'b1;
+    if (err_take_reg[1] && err_count_reg != {ARM_W{1'b1}}) err_count_next = err_count_reg + 1'b1;
+    if (in_init_next) begin
+      res_count_next = {ARM_W{1'b0}};
+      err_count_next = {ARM_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset) begin
+      res_take_reg  <= 2'b00;
+      err_take_reg  <= 2'b00;
+      res_count_reg <= {ARM_W{1'b0}};
+      err_count_reg <= {ARM_W{1'b0}};
+    end else begin
+      res_take_reg  <= {res_take_reg[0], take_sample};
+      err_take_reg  <= {err_take_reg[0], take_error};
+      res_count_reg <= res_count_next;
+      err_count_reg <= err_count_next;
+    end
+  end
+
+  assign res_armed   = (res_count_reg >> cfg_mse_leak) != {ARM_W{1'b0}};
+  assign error_armed = (err_count_reg >> cfg_mse_leak) != {ARM_W{1'b0}};
 
   // Checks at the last beat of a phase
   // Ares * 2^SHIFT < Araw is tested as (Ares << SHIFT) < Araw on a width that

@@ -3,8 +3,9 @@ ADAPT_DIR    := $(BUILD)/adapt
 ADAPT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Irtl -Idv/unit/adapt -Wno-lint \
                 -Wno-style -j 4 --x-assign unique --x-initial unique \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-ADAPT_RTL    := rtl/sec_adapt.v rtl/sec_adapt_ctl.v rtl/sec_adapt_error.v rtl/sec_adapt_group.v rtl/sec_dither.v \
-                rtl/sec_dither_carry.v rtl/checkers/sec_adapt_chk.sv rtl/checkers/sec_adapt_group_chk.sv
+ADAPT_RTL    := rtl/sec_adapt.v rtl/sec_adapt_ctl.v rtl/sec_adapt_error.v rtl/sec_adapt_group.v \
+                rtl/sec_adapt_step.v rtl/sec_dither.v rtl/sec_dither_carry.v rtl/checkers/sec_adapt_chk.sv \
+                rtl/checkers/sec_adapt_group_chk.sv rtl/checkers/sec_adapt_step_chk.sv
 ADAPT_TB     := dv/unit/adapt/tb_adapt.sv dv/unit/adapt/adapt_ref.svh dv/unit/adapt/adapt_stim.svh
 ADAPT_RAND   := +verilator+rand+reset+2
 
@@ -79,3 +80,45 @@ test-step_finest_$(1): $(ADAPT_DIR)/step_$(1)/Vtb_step
 endef
 $(eval $(call STEP_BUILD,dfe,0))
 $(eval $(call STEP_BUILD,thp,1))
+
+# Canceller step rule of one pair against the specification's rule, written
+# out by step_rule_case.py: cold start, a change of error source at a phase
+# boundary, retrain, the weight at its cap, the table cap and stopped shifts
+STEP_RULE_RTL := rtl/sec_adapt_step.v rtl/checkers/sec_adapt_step_chk.sv
+
+TESTS += step_rule
+
+$(ADAPT_DIR)/step_rule/Vtb_step_rule: dv/unit/adapt/tb_step_rule.sv $(STEP_RULE_RTL) rtl/sec_defs.vh
+	@mkdir -p $(ADAPT_DIR)
+	flock $(ADAPT_DIR)/.lock_step_rule $(VERILATOR) --binary --timing --assert -Irtl -Wno-lint \
+	  -Wno-style -j 2 --top-module tb_step_rule -Mdir $(ADAPT_DIR)/step_rule \
+	  dv/unit/adapt/tb_step_rule.sv $(STEP_RULE_RTL)
+
+.PHONY: test-step_rule
+test-step_rule: $(ADAPT_DIR)/step_rule/Vtb_step_rule dv/unit/adapt/step_rule_case.py
+	$(PYTHON) dv/unit/adapt/step_rule_case.py --out $(ADAPT_DIR)/step_rule.txt
+	set -o pipefail; $(ADAPT_DIR)/step_rule/Vtb_step_rule +case=$(ADAPT_DIR)/step_rule.txt \
+	  | tee $(ADAPT_DIR)/step_rule.log
+	grep -qx PASS $(ADAPT_DIR)/step_rule.log
+
+# Scaled steps of one canceller group, every si and mantissa, against the
+# step formula with the updater's own dither word
+SCALED_RTL := rtl/sec_adapt_group.v rtl/sec_dither.v rtl/sec_dither_carry.v \
+              rtl/checkers/sec_adapt_group_chk.sv
+
+TESTS += step_scaled_dfe step_scaled_thp
+
+define SCALED_BUILD
+$(ADAPT_DIR)/scaled_$(1)/Vtb_step_scaled: dv/unit/adapt/tb_step_scaled.sv $(SCALED_RTL) rtl/sec_defs.vh
+	@mkdir -p $(ADAPT_DIR)
+	flock $(ADAPT_DIR)/.lock_scaled_$(1) $(VERILATOR) --binary --timing --assert -Irtl -Wno-lint \
+	  -Wno-style -j 2 --top-module tb_step_scaled -GTHP=$(2) -Mdir $(ADAPT_DIR)/scaled_$(1) \
+	  dv/unit/adapt/tb_step_scaled.sv $(SCALED_RTL)
+
+.PHONY: test-step_scaled_$(1)
+test-step_scaled_$(1): $(ADAPT_DIR)/scaled_$(1)/Vtb_step_scaled
+	set -o pipefail; $(ADAPT_DIR)/scaled_$(1)/Vtb_step_scaled | tee $(ADAPT_DIR)/step_scaled_$(1).log
+	grep -qx PASS $(ADAPT_DIR)/step_scaled_$(1).log
+endef
+$(eval $(call SCALED_BUILD,dfe,0))
+$(eval $(call SCALED_BUILD,thp,1))
