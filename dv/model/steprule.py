@@ -24,7 +24,7 @@ STOP = sec("STEP_STOP")
 REG_STEP_RULE = sec("REG_STEP_RULE")
 REG_STEP_OFFSET = sec("REG_STEP_OFFSET")
 REG_W_CAP = sec("REG_W_CAP")
-OFFSET_W = sec("RULE_OFFSET_W")
+OFFSET_W = sec("RULE_OFS_W")
 OFFSET_LSB = {"echo": 0, "next": 16}
 
 
