@@ -846,8 +846,9 @@ Start-up sequence
        adaptation
    * - 4
      - EQUALIZE
-     - partner sends PAM2, the slicer decides PAM2, FFE, DFE and FEXT adapt,
-       cancellers track, the timing loop acquires in slave mode
+     - partner sends PAM2, the slicer decides PAM2, the FFE main tap alone
+       adapts in the gain gears, then FFE, DFE and FEXT adapt, cancellers
+       track, the timing loop acquires in slave mode
    * - 5
      - TRACK
      - PAM16 (modulo PAM16 in the THP build), everything tracks
@@ -892,6 +893,13 @@ example, with L = 1,024 gear 1 starts at beat 1,024, gear 2 at 3,072 and gear
 7 at 130,048. A later write to ``GEAR_LEN_h`` acts from the next phase with
 that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET,
 EXCHANGE) keep gear 0.
+
+The gears of EQUALIZE below ``GEAR_LEN_1.GAIN_GEARS`` are its gain gears, in
+which only the FFE main tap adapts and the timing loop waits (see `Which
+classes run`_ and `Phase detector`_). With the reset values the gain gear is
+gear 0, the first 1,024 beats of EQUALIZE. GAIN_GEARS shares its word with
+``GEAR_LEN_1.LEN``, so software that writes the gear length writes GAIN_GEARS
+with it and keeps its value in bits 26:24.
 
 In the THP build the partner precodes with the training feedback set as it
 stands at the end of EQUALIZE, and nothing refines it in TRACK. Software that
@@ -1209,6 +1217,8 @@ negative one whenever s exceeds P by more than the regressor's magnitude, so
 the finest steps would add a bias instead of a small step. With the dither
 every step the table can select moves a tap by the right amount on average,
 and the deviation of a single update is below one live LSB.
+With ``STEP_RULE.ENABLE`` set the echo and NEXT steps follow `Canceller
+steps`_ instead, with the table entry as their cap.
 
 The FFE forms its steps when a residual enters its update history, so::
 
@@ -1217,6 +1227,158 @@ The FFE forms its steps when a residual enters its update history, so::
 
 with ``s_FFE`` the FFE shift in cycle ``T0(i) + 5``, while the FFE update
 itself runs only if the FFE shift is not 31 in its decision cycle.
+
+Canceller steps
+~~~~~~~~~~~~~~~
+
+With ``STEP_RULE.ENABLE`` set, the echo and NEXT steps of victim pair p
+follow the weighted least-squares rate. A tap whose n-th update sees an error
+of RMS σ(n) is best served by the step ``sqrt(π/2) / (σ(n) * σx² * W(n))``,
+with σx² the symbol variance and W(n) the sum of ``1 / σ(k)²`` over its
+updates so far. We keep both factors as logarithms in quarter bits, one set
+per victim pair, shared by the echo chain of p and the three NEXT paths into
+p because all four adapt on ``ef_p``. The step table entry of the class then
+only caps the step, and FEXT, FFE and DFE keep the table as before. With
+``ENABLE`` clear every step is exactly the one of `Steps`_, and nothing below
+changes a coefficient.
+
+A logarithm in quarter bits is taken from the leading one and the two bits
+below it. For an integer x > 0 whose leading one is bit L::
+
+    lg(x) = 4 * L + ((4 * x) >> L) mod 4
+
+so bits below bit 0 count as zeros. For example lg(1) = 0, lg(3) = 6,
+lg(7) = 11 and lg(48) = 22.
+
+The error power ``S_p`` is ``log2 σ²`` in quarter bits, with σ in units of
+one sample LSB at the canceller input (the integer part of ``r_p``). In CANCEL
+it comes from the residual average ``Ares_p`` (14 fraction bits), and in the
+other states from the MSE average ``M_p`` (24 fraction bits) less the gain of
+the pair's FFE, which is taken as its main tap. So the filtered slicer error
+is referred back to the canceller input, and one offset serves every cable::
+
+    SC_p = lg(Ares_p) - 56
+    SE_p = lg(M_p) - 2 * lg(max(|F|, 1)) + 24
+    S_p  = min(80, max(-32, SC_p or SE_p))
+
+F is the upper 18 bits of the live ``F_p[FFE_PRE]`` as a signed integer
+(Q3.15, so |F| is at most 2^17). ``SC_p`` is used when the state is CANCEL
+and ``SE_p`` otherwise. An average of 0 gives ``S_p = -32``, the smallest
+value. The range -32 to 80 covers an error power from 2^-8 to 2^20
+squared sample LSBs. For example ``Ares_p = 3 * 2^14`` (a residual power of
+three squared LSBs) gives lg = 62 and ``S_p = 6``.
+
+The weight ``W_p`` is an unsigned 56-bit accumulator with 28 fraction bits.
+Every update of pair p adds ``2^(-S_p / 4)``, formed from the whole and
+quarter parts of ``S_p`` as::
+
+    q   = floor(S_p / 4)
+    f   = S_p - 4 * q
+    I_p = T[f] * 2^(20 - q)          T = 256, 215, 181, 152
+
+in LSBs of ``W_p`` (``T[f]`` is ``2^(-f/4)`` with 8 fraction bits), so
+``I_p`` runs from 2^8 (``S_p = -32``) to 2^-20 (``S_p = 80``) and is
+exact in the accumulator. ``W_p`` saturates at ``W_CAP * 2^24``, that is at
+``W_CAP`` units of 2^-4::
+
+    W_p <- min(W_p + I_p, W_CAP * 2^24)
+
+Reaching the cap is not an overflow and sets no flag. The cap is the step's
+floor in a long TRACK and keeps the accumulator's width bounded. Its reset
+value stands for a W of 2^22. A cap lowered below ``W_p`` takes effect at the
+next addition.
+
+The rule shift of class c (echo 0, NEXT 1) in quarter bits is::
+
+    R_pc = floor(S_p / 2) + lg(W_p) - 112 + OFFSET_c
+
+where ``lg(W_p) - 112`` is ``log2 W_p`` in quarter bits and ``OFFSET_c`` is
+the signed field ``STEP_OFFSET.ECHO`` or ``STEP_OFFSET.NEXT``. ``W_p`` counts
+every update of the pair, about eight times the W of one tap, and the offset
+takes up that factor with the symbol variance and ``sqrt(π/2)``:
+``log2(85 / 8) - log2(sqrt(π/2))`` is 3.08 bits, so the reset value of both
+fields is 12.
+
+The shift used combines the rule with the table. With t the table shift of
+the class (the ``GEARg`` field of `Steps`_):
+
+* t = 31 stops the class, as before.
+* Otherwise the shift is ``sh = 4 * t`` if the ``W_p`` it reads is 0 or
+  its average is not armed (see below), and ``sh = max(4 * t, R_pc)`` if
+  not. So the table entry is the coarsest
+  step allowed.
+* With ``si = floor(sh / 4)`` and ``f = sh - 4 * si``, a shift si of 31 or
+  more makes no update of that class for pair p. Otherwise the regressor is
+  scaled by ``m_f = 8, 7, 6, 5`` for f = 0, 1, 2, 3 (about ``8 * 2^(-f/4)``)
+  and the step of `Steps`_ applies with ``x * m_f`` in place of x and
+  ``si + 3`` in place of s::
+
+      Δ(x) = (x * m_f) * 2^(P - si - 3)                           if si + 3 <= P
+      Δ(x) = ((x * m_f) + (ρ mod 2^(si + 3 - P))) >>> (si + 3 - P)  otherwise
+
+P and ρ are those of `Steps`_ and `Dither`_. Such an update uses its dither
+word, and advances it by 19 steps, when ``si + 3 > P``. In the THP build
+``si + 3 - P`` reaches 21, and ``ρ mod 2^21`` is then ρ itself. Note that a
+rule shift equal to a table shift still differs from the table step in its
+dither, because the scaled regressor has three more bits.
+
+For example, an echo update in TRACK with ``S_p = 6``, ``W_p = 2^19`` (lg
+of the accumulator 188), ``OFFSET_0 = 12`` and a table shift of 17 has
+``R_p0 = 3 + 76 + 12 = 91``, so sh = 91, si = 22 and f = 3. In the DFE
+build (P = 17) the step is then ``(5 * x + (ρ mod 2^8)) >>> 8``.
+
+For the update of sample j, decided in ``G = T0(j + 31) + 15``, the values
+are read in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - As it stands in cycle
+   * - ``Ares_p``, ``M_p``, ``F_p[FFE_PRE]``, ``W_p``, ``N_A``, ``N_M`` and
+       ``MSE_CFG.LEAK``
+     - G - 3
+   * - ``STEP_OFFSET``
+     - G - 1
+   * - the state (CANCEL picks ``SC_p``), ``STEP_RULE.ENABLE``, the table
+       shift and the conditions of the update
+     - G
+   * - ``W_CAP``
+     - G + 1
+
+The increment of the update decided in G lands at the end of G + 1, so
+``W_p`` read in G - 3 holds the increments of the updates decided in G - 5
+or earlier. At 400 MBd, for example, the shift of sample j uses a ``W_p``
+that holds the updates of samples up to j - 5. The increment of G is taken
+from the same ``S_p`` as its shift.
+
+``W_p`` is 0 after ``reset`` and is set to 0 at the end of every cycle whose
+state is INIT, which wins over an increment landing in that cycle. The
+update decided in G adds its increment if in G the state is CANCEL,
+EQUALIZE or TRACK, adaptation is not frozen and the echo table shift is not
+31, and if the average it uses is armed. It adds whether ``ENABLE`` is set or not, whatever the NEXT table shift
+and si are, and also when the echo update is dropped for a snapshot. A swap,
+a freeze and the clip hold freeze adaptation, so they add nothing and leave
+``W_p`` as it is, and only INIT and ``reset`` clear it. A retrain therefore
+restarts every ``W_p`` from 0 and the first steps of CANCEL from the table.
+
+An average is cleared at INIT and fills with a time constant of
+``2^MSE_CFG.LEAK`` samples, and until then it reads far below the error
+power. Its increments would then outweigh everything after them, so an
+update takes the rule only from an armed average. ``N_A`` counts the samples
+that ``Ares_p`` includes as it stands in a cycle (the CANCEL samples since the
+last INIT, the same for every pair), and ``N_M`` the decisions that ``M_p``
+includes. Each is a 16-bit count that stops at 65,535 and is 0 after
+``reset`` and in every cycle whose state is INIT, like the averages. An
+average is armed in cycle t if its count in t is at least
+``2^MSE_CFG.LEAK``, with LEAK as it stands in t. The update decided in G
+reads the arming of the average it would use (``Ares_p`` when the state of G
+is CANCEL, ``M_p`` otherwise) in G - 3, with the averages. While that average
+is not armed, the update adds nothing to ``W_p`` and its shift is the table
+shift, exactly as with ``W_p`` at 0. For example, with LEAK at 10 the first
+1,024 samples of CANCEL after INIT take the table steps, and so do the first
+1,024 decisions of EQUALIZE, because ``M_p`` takes no error in CANCEL or
+QUIET.
 
 Dither
 ~~~~~~
@@ -1327,6 +1489,32 @@ regressor holds that sample when HOLDOFF is at least 32. While a snapshot
 is captured, updates of the captured pair's echo are dropped as
 `Diagnostics packets`_ gives.
 
+EQUALIZE starts by acquiring the gain, so that the PAM2 soft values of every
+cable sit at their levels before the other equalizer taps move. An update
+whose decision cycle has the state EQUALIZE and a gear below
+``GEAR_LEN_1.GAIN_GEARS`` (both as they stand in that cycle) is restricted
+as follows:
+
+* an FFE update changes the main tap (tap ``FFE_PRE``) as usual and leaves
+  every other FFE tap of the pair as it is,
+* DFE, training feedback and FEXT updates are not made,
+* echo and NEXT updates follow their step table as usual.
+
+A tap left alone or an update not made sets no overflow bit, and the DFE,
+training feedback and FEXT dither words do not advance for it. The FFE still forms and dithers its
+steps as `Steps`_ and `Dither`_ give, because step forming does not depend on
+the tap. INIT, the first precursor hold and a swap act on every tap as
+usual. With GAIN_GEARS at 0 no gear is a gain gear and every class runs as
+its step table gives. With ``GEAR_LEN_1.LEN`` at 0 EQUALIZE keeps gear 0, so
+any GAIN_GEARS above 0 keeps the whole phase in the gain gears.
+
+We need the gain gears because a fixed ``FFE_INIT`` cannot suit every
+cable. The long cable at 400 MBd needs about twice the main tap of the short
+one, and with a soft value far under its level the error sign follows the
+decision, which drives the first feedback tap the wrong way and keeps the
+eye shut. ``FFE_INIT`` still sets the main tap's starting value, and software
+that programs one suited to its cable can write GAIN_GEARS 0.
+
 While the timing loop runs, the first precursor tap (tap ``FFE_PRE - 1``)
 of every pair is held. Without that constraint the FFE re-centres itself on
 any phase, the Mueller-Muller average returns to zero wherever the phase has
@@ -1344,13 +1532,16 @@ slides its main tap into the precursor taps, with the loop following.
 
 So, with ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` set (the reset
 values), the loop keeps the phase still in EQUALIZE until the eye has been
-open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row (see `Phase
-detector`_). Every FFE tap adapts freely until then, at the start phase,
+open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row after the gain gears
+(see `Phase detector`_). Every FFE tap adapts freely until then, at the start phase,
 and the hold takes the tap's own value at the first decision the loop
-takes. The phase then moves only as far as the held tap allows. With
+takes. The phase then moves only as far as the held tap allows. Every eye
+counts as closed in the gain gears, so the wait starts only after them and
+the hold never takes the zero that INIT leaves in the precursor while only
+the main tap adapts. With
 ``SOURCE`` clear the tap is held from the first cycle of EQUALIZE and with
 ``ENABLE`` clear it is never held, so there is nothing to wait for, and the
-loop moves the phase from the first open eye. That also lets it follow a
+loop moves the phase from the first open eye after the gain gears. That also lets it follow a
 frequency offset from the start, where the wait would let the phase drift
 (about 52 codes over 4,096 symbols at 100 ppm).
 
@@ -1532,7 +1723,10 @@ eye of decision n is also closed unless the state was EQUALIZE in cycle
 constellation. The few decisions sliced on PAM16 just before EQUALIZE lie
 within a level of their decisions whatever the equalizers do, so without
 this rule they would start the loop at the first beat of EQUALIZE, on an
-FFE that has not begun to adapt. A decision with a
+FFE that has not begun to adapt. The eye is closed as well while the gear
+of cycle U is below ``GEAR_LEN_1.GAIN_GEARS`` of cycle U and the state of U
+is EQUALIZE (the gain gears), whatever the soft values, so E and C stay 0
+and the loop takes no decision until the gain gears have ended. A decision with a
 closed eye moves nothing and is not counted, apart from clearing C and E. With no pair set every eye is
 open and z is 0. The example above is open, and a d(n) of 512 on any selected
 pair would close it. TRACK judges every decision.
@@ -1548,6 +1742,11 @@ as a taken one would (see `Lock detector`_) but leaves P, T and I alone.
 So a slave whose eye first opens in beat n keeps its phase to beat
 n + 4096 at the earliest, and any closed eye on the way restarts the wait.
 EXCHANGE and TRACK take every decision they judge.
+
+The gain gears keep the loop still because the eye of a short cable can
+open on the main tap alone, before the other FFE taps have moved. A wait
+counted there would end with the first precursor still at INIT's zero, and
+the hold would keep it there.
 
 We need the gate because the FFE enters EQUALIZE at unity on its main tap,
 where the soft values are many levels too large or saturated, and the
@@ -1595,7 +1794,8 @@ decision n from cycle U + 1.
      - ``T0(n + 8) + SEC_TIMING_PAIRS_READ`` (13) for decision n
    * - ``TIMING_CFG.KP_SHIFT``
      - U - 1
-   * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``
+   * - ``TIMING_CFG.KI_SHIFT``, ``FFE_HOLD.ENABLE``, ``FFE_HOLD.SOURCE``,
+       ``GEAR_LEN_1.GAIN_GEARS``, the gear
      - U
    * - ``CTRL.MASTER``, ``train_state``, ``PHASE_CFG.MASTER_CODE``,
        ``LOCK_CFG.WINDOW``, ``LOCK_MSE.THRESH``, and ``TIMING_CFG.PAIRS`` and
@@ -2473,6 +2673,14 @@ ignore writes.
      - RW
      - 00400
      - beats of gear 0 in EQUALIZE
+   * -
+     -
+     - 26:24
+     - GAIN_GEARS
+     - RW
+     - 1
+     - EQUALIZE gears below this are gain gears, in which only the FFE main
+       tap adapts
    * - 0x04C
      - GEAR_LEN_2
      - 19:0
@@ -2585,11 +2793,40 @@ ignore writes.
      - RW
      - see below
      - the same for gears 4 to 7
+   * - 0x080
+     - STEP_RULE
+     - 0
+     - ENABLE
+     - RW
+     - 0
+     - echo and NEXT steps follow `Canceller steps`_
+   * - 0x081
+     - STEP_OFFSET
+     - 9:0
+     - ECHO
+     - RW
+     - 00C
+     - signed offset of the echo rule shift, quarter bits
+   * -
+     -
+     - 25:16
+     - NEXT
+     - RW
+     - 00C
+     - signed offset of the NEXT rule shift, quarter bits
+   * - 0x082
+     - W_CAP
+     - 31:0
+     - CAP
+     - RW
+     - 4000000
+     - cap of every ``W_p``, in units of 2^-4
 
 Step-size classes c are echo 0, NEXT 1, FEXT 2, FFE 3, DFE 4; phases h are
 CANCEL 0, EQUALIZE 1, TRACK 2. A step of shift s changes a coefficient by
 2^-s times its regressor, and shift 31 stops the class. The reset values are
-the step table of `Steps`_.
+the step table of `Steps`_. With ``STEP_RULE.ENABLE`` set the echo and NEXT
+entries cap the rule shift of `Canceller steps`_.
 
 Interrupt
 ---------
@@ -2863,6 +3100,16 @@ Adaptation, training and diagnostics talk over these signals:
        and ``FILT_CFG.SHIFT`` as it stands in t - 1, 4 x 32 x 8 bits, tap k
        of pair p at
        ``[8 * (32 * p + k) +: 8]``
+   * - ``ffe_main_tap``
+     - sec_ffe
+     - sec_adapt
+     - as held
+     - upper 18 bits of the live ``F_p[FFE_PRE]`` of cycle t, 4 x 18 bits
+   * - ``res_power``, ``error_power``
+     - sec_train
+     - sec_adapt
+     - as held
+     - ``Ares_p`` and ``M_p`` of cycle t, 4 x 39 bits each
    * - ``train_state``, ``train_gear``
      - sec_train
      - sec_adapt, sec_top
@@ -2909,6 +3156,12 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe, sec_slicer
      - G + 1 = ``T0(m + 8) + 13``
      - in-place update enable per pair, ``negative`` set to subtract Δ
+   * - ``ffe_upd_main``
+     - sec_adapt
+     - sec_ffe
+     - G + 1 = ``T0(m + 8) + 13``
+     - with ``ffe_upd_en``, only tap ``FFE_PRE`` takes the update (gain
+       gears)
    * - ``ffe_shift``
      - sec_adapt
      - sec_ffe
@@ -2957,6 +3210,12 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_timing
      - as held
      - state(t) and ``CTRL.MASTER``, which together give run(t)
+   * - ``train_gear``, ``cfg_gain_gears``
+     - sec_train, sec_csr
+     - sec_adapt, sec_timing
+     - as held
+     - the gear of cycle t and ``GEAR_LEN_1.GAIN_GEARS``, which give the gain
+       gears
    * - ``phase_code``
      - sec_timing
      - port, sec_csr
@@ -3006,7 +3265,8 @@ index j is the decision index less 23.
 
 An FFE update enabled in cycle ``T0(m + 8) + 13`` changes tap k by the step
 formed from residual ``m + 8 - k`` when it passed the broadcast register,
-with the shift presented in that cycle. ``ffe_init`` takes precedence over
+with the shift presented in that cycle. With ``ffe_upd_main`` set in that
+cycle only tap ``FFE_PRE`` changes. ``ffe_init`` takes precedence over
 ``ffe_hold_en``, which takes precedence over an exchange, which takes
 precedence over an update. FFE tap k exchanges its banks at the end of cycle
 ``T0(M + SEC_FFE_PRE - 1 - k) + 6``.

@@ -75,6 +75,7 @@ module sec_csr_regs #(
     output wire [                        19:0] cfg_cancel_len,
     output wire [                        19:0] cfg_equalize_len,
     output wire [                        59:0] cfg_gear_len,
+    output wire [             `SEC_GEAR_W-1:0] cfg_gain_gears,
     output wire [                         4:0] cfg_cancel_check,
     output wire [                        23:0] cfg_mse_eq,
     output wire [                        23:0] cfg_mse_div,
@@ -96,6 +97,10 @@ module sec_csr_regs #(
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
     output wire [       `SEC_STEP_REGS*32-1:0] cfg_step,
+    output wire                                cfg_rule_enable,
+    output wire [         `SEC_RULE_OFS_W-1:0] cfg_rule_echo,
+    output wire [         `SEC_RULE_OFS_W-1:0] cfg_rule_next,
+    output wire [                        31:0] cfg_rule_cap,
     output wire [                        19:0] cfg_exchange_len,
     output wire                                partner_armed
 );
@@ -140,7 +145,10 @@ module sec_csr_regs #(
   localparam SLOT_LOCK_LIMIT = 28;
   localparam SLOT_LOCK_MSE = 29;
   localparam SLOT_STEP0 = 30;
-  localparam SLOTS = SLOT_STEP0 + STEPS;
+  localparam SLOT_STEP_RULE = SLOT_STEP0 + STEPS;
+  localparam SLOT_STEP_OFFSET = SLOT_STEP_RULE + 1;
+  localparam SLOT_W_CAP = SLOT_STEP_RULE + 2;
+  localparam SLOTS = SLOT_STEP_RULE + 3;
   localparam SLOT_W = 6;
   localparam [SLOT_W-1:0] NO_SLOT = {SLOT_W{1'b1}};
 
@@ -173,6 +181,9 @@ module sec_csr_regs #(
         `SEC_REG_LOCK_LIMIT:   slot_of = SLOT_LOCK_LIMIT;
         `SEC_REG_LOCK_MSE:     slot_of = SLOT_LOCK_MSE;
         `SEC_REG_CAPTURE_CFG:  slot_of = SLOT_CAPTURE_CFG;
+        `SEC_REG_STEP_RULE:    slot_of = SLOT_STEP_RULE;
+        `SEC_REG_STEP_OFFSET:  slot_of = SLOT_STEP_OFFSET;
+        `SEC_REG_W_CAP:        slot_of = SLOT_W_CAP;
         default: begin
           if (index[7:2] == ADDR_TRIM0[7:2]) slot_of = SLOT_TRIM0 + {4'd0, index[1:0]};
           if (index[7:2] == ADDR_DELAY0[7:2]) slot_of = SLOT_DELAY0 + {4'd0, index[1:0]};
@@ -248,7 +259,11 @@ module sec_csr_regs #(
       if (number == SLOT_TIMING_CFG) slot_reset = 32'h0010_080F;
       if (number == SLOT_LOCK_CFG) slot_reset = 32'h0000_0100;
       if (number == SLOT_CAPTURE_CFG) slot_reset = 32'h0140_0000;
-      if (number >= SLOT_STEP0) slot_reset = step_reset(number - SLOT_STEP0);
+      if (number >= SLOT_STEP0 && number < SLOT_STEP_RULE)
+        slot_reset = step_reset(number - SLOT_STEP0);
+      if (number == SLOT_STEP_RULE) slot_reset = `SEC_STEP_RULE_RESET;
+      if (number == SLOT_STEP_OFFSET) slot_reset = `SEC_STEP_OFFSET_RESET;
+      if (number == SLOT_W_CAP) slot_reset = `SEC_W_CAP_RESET;
     end
   endfunction
 
@@ -262,9 +277,9 @@ module sec_csr_regs #(
       if (number >= SLOT_DELAY0 && number < SLOT_DELAY0 + PAIRS) slot_mask = 32'h0000_3F1F;
       if (number == SLOT_CLIP_CFG) slot_mask = 32'hFFFF_01FF;
       if (number == SLOT_CANCEL_LEN || number == SLOT_EQUALIZE_LEN || number == SLOT_GEAR_LEN_0 ||
-          number == SLOT_GEAR_LEN_1 || number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT ||
-          number == SLOT_LOCK_LIMIT)
+          number == SLOT_GEAR_LEN_2 || number == SLOT_DIV_COUNT || number == SLOT_LOCK_LIMIT)
         slot_mask = 32'h000F_FFFF;
+      if (number == SLOT_GEAR_LEN_1) slot_mask = 32'h070F_FFFF;
       if (number == SLOT_CANCEL_CHECK) slot_mask = 32'h0000_001F;
       if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV || number == SLOT_LOCK_MSE)
         slot_mask = 32'h00FF_FFFF;
@@ -276,7 +291,10 @@ module sec_csr_regs #(
       if (number == SLOT_PHASE_CFG) slot_mask = 32'h0000_007F;
       if (number == SLOT_LOCK_CFG) slot_mask = 32'h0000_FFFF;
       if (number == SLOT_CAPTURE_CFG) slot_mask = 32'h31FF_01FF;
-      if (number >= SLOT_STEP0) slot_mask = 32'h1F1F_1F1F;
+      if (number >= SLOT_STEP0 && number < SLOT_STEP_RULE) slot_mask = 32'h1F1F_1F1F;
+      if (number == SLOT_STEP_RULE) slot_mask = 32'h0000_0001;
+      if (number == SLOT_STEP_OFFSET) slot_mask = 32'h03FF_03FF;
+      if (number == SLOT_W_CAP) slot_mask = 32'hFFFF_FFFF;
     end
   endfunction
 
@@ -494,6 +512,7 @@ module sec_csr_regs #(
   assign cfg_gear_len = {
     rw_reg[SLOT_GEAR_LEN_2][19:0], rw_reg[SLOT_GEAR_LEN_1][19:0], rw_reg[SLOT_GEAR_LEN_0][19:0]
   };
+  assign cfg_gain_gears = rw_reg[SLOT_GEAR_LEN_1][`SEC_GAIN_GEARS_LSB+:`SEC_GEAR_W];
   assign cfg_cancel_check = rw_reg[SLOT_CANCEL_CHECK][4:0];
   assign cfg_mse_eq = rw_reg[SLOT_MSE_EQ][23:0];
   assign cfg_mse_div = rw_reg[SLOT_MSE_DIV][23:0];
@@ -514,5 +533,9 @@ module sec_csr_regs #(
   assign cfg_capture_first = rw_reg[SLOT_CAPTURE_CFG][8:0];
   assign cfg_capture_count = rw_reg[SLOT_CAPTURE_CFG][24:16];
   assign cfg_capture_pair = rw_reg[SLOT_CAPTURE_CFG][29:28];
+  assign cfg_rule_enable = rw_reg[SLOT_STEP_RULE][0];
+  assign cfg_rule_echo = rw_reg[SLOT_STEP_OFFSET][`SEC_RULE_OFS_W-1:0];
+  assign cfg_rule_next = rw_reg[SLOT_STEP_OFFSET][16+:`SEC_RULE_OFS_W];
+  assign cfg_rule_cap = rw_reg[SLOT_W_CAP];
 
 endmodule

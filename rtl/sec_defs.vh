@@ -93,6 +93,7 @@
 // Adaptation
 `define SEC_GEAR_W           3
 `define SEC_GEARS            8
+`define SEC_GAIN_GEARS_LSB   24
 `define SEC_STEP_STOP        5'd31
 `define SEC_STEP_P_CANCEL    17
 `define SEC_STEP_P_THP       12
@@ -121,9 +122,26 @@
 `define SEC_INIT_BEATS       8
 `define SEC_CAPTURE_SETTLE   4
 
+// Canceller step rule, quarter-bit logarithms
+`define SEC_RULE_S_MIN       -32
+`define SEC_RULE_S_MAX       80
+`define SEC_RULE_S_W         8
+`define SEC_RULE_CANCEL_BIAS 56
+`define SEC_RULE_MSE_BIAS    24
+`define SEC_RULE_W_W         56
+`define SEC_RULE_W_FRAC      28
+`define SEC_RULE_INC_TOP     20
+`define SEC_RULE_CAP_SHIFT   24
+`define SEC_RULE_OFS_W       10
+`define SEC_RULE_SHIFT_W     11
+`define SEC_RULE_READ        3
+`define SEC_RULE_MANTISSA_W  3
+`define SEC_ARM_W            16
+
 // Monitors
 `define SEC_MSE_W            24
 `define SEC_MON_FRAC         8
+`define SEC_POWER_W          39
 `define SEC_SNR_W            16
 `define SEC_MSE_LAND         15
 `define SEC_CANCEL_MON_LAND  8
@@ -134,7 +152,7 @@
 `define SEC_CANCEL_LEN_RESET 32'h0001_0000
 `define SEC_EQUALIZE_LEN_RESET 32'h0000_C000
 `define SEC_GEAR_LEN_0_RESET 32'h0000_0800
-`define SEC_GEAR_LEN_1_RESET 32'h0000_0400
+`define SEC_GEAR_LEN_1_RESET 32'h0100_0400
 `define SEC_GEAR_LEN_2_RESET 32'h0000_2000
 `define SEC_CANCEL_CHECK_RESET 32'h0000_0005
 `define SEC_MSE_EQ_RESET     32'h0000_C000
@@ -147,6 +165,9 @@
 `define SEC_MSE_CFG_RESET    32'h0000_000A
 `define SEC_FFE_INIT_RESET   32'h0000_1400
 `define SEC_FILT_CFG_RESET   32'h0000_0007
+`define SEC_STEP_RULE_RESET  32'h0000_0000
+`define SEC_STEP_OFFSET_RESET 32'h000C_000C
+`define SEC_W_CAP_RESET      32'h0400_0000
 
 // Step table reset values, STEP_c_h_w at index 2(3c + h) + w
 `define SEC_STEP_RESET_0     32'h0C0B_0A0A
@@ -248,6 +269,9 @@
 `define SEC_REG_EXCHANGE_LEN 14'h04D
 `define SEC_REG_LINK         14'h04E
 `define SEC_REG_STEP0        14'h060
+`define SEC_REG_STEP_RULE    14'h080
+`define SEC_REG_STEP_OFFSET  14'h081
+`define SEC_REG_W_CAP        14'h082
 `define SEC_STEP_REGS        30
 
 `define SEC_ID_VALUE         32'h5345_4301

@@ -38,6 +38,7 @@ module sec_ffe #(
     input  wire                                            coef_rd_bank,
     input  wire [                      `SEC_WIN_OFS_W-1:0] coef_rd_addr,
     input  wire [                          `SEC_PAIRS-1:0] upd_en,
+    input  wire                                            upd_main,
     input  wire [                          `SEC_PAIRS-1:0] upd_negative,
     input  wire [                                     4:0] upd_shift,
     input  wire                                            hold_en,
@@ -52,6 +53,7 @@ module sec_ffe #(
     output wire                                            ffe_valid,
     output wire [           `SEC_PAIRS*`SEC_FFE_OUT_W-1:0] ffe_out,
     output wire [`SEC_PAIRS*`SEC_FFE_TAPS*`SEC_FFEQ_W-1:0] live_q,
+    output wire [              `SEC_PAIRS*`SEC_COEF_W-1:0] main_tap,
     output wire                                            ovf_ffe
 );
 
@@ -328,6 +330,7 @@ module sec_ffe #(
           .hist_valid  (valid_reg[PIPE_LAST]),
           .exchange    (exchange),
           .upd_en      (upd_en[g]),
+          .upd_main    (upd_main),
           .upd_negative(upd_negative[g]),
           .upd_shift   (upd_shift),
           .hold_en     (hold_en),
@@ -345,6 +348,7 @@ module sec_ffe #(
           .rd_data     (pair_rd_data[COEF_W*g+:COEF_W]),
           .out_data    (ffe_out[OUT_W*g+:OUT_W]),
           .live_q      (live_q[Q_W*STRIDE*g+:Q_W*TAPS]),
+          .main_tap    (main_tap[COEF_W*g+:COEF_W]),
           .out_sat     (out_sat[g]),
           .upd_sat     (upd_sat[g])
       );

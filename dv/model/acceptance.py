@@ -9,7 +9,7 @@ from .float_model import StepRule
 from .params import PAIRS, Build
 from .selftest_startup import CABLES, CANCEL_TARGET_DB, RATES, SYMBOLS, TWIN_SNR_SPAN_DB, model_startup, \
     reset_settings, same_schedule, twin_startup
-from .steprule import RULE_FFE_INIT, RULE_GAIN_GEARS, RULE_OFFSET, RULE_REGISTERS, RULE_W_CAP
+from .rule_values import RULE_FFE_INIT, RULE_GAIN_GEARS, RULE_OFFSET, RULE_REGISTERS, RULE_W_CAP
 
 FULL = Build()
 

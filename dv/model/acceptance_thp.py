@@ -245,7 +245,7 @@ def rule_job(kind, cable, rate, symbols):
     from .acceptance import EXACT_RULE, GEARED_RULE, rule_settings
     from .bound import weighted_bound_db
     from .selftest_startup import check_ratio_db
-    from .steprule import RULE_FFE_INIT, RULE_GAIN_GEARS
+    from .rule_values import RULE_FFE_INIT, RULE_GAIN_GEARS
 
     started = time.monotonic()
     rule = EXACT_RULE if kind == "exact" else GEARED_RULE
@@ -336,7 +336,7 @@ def judge(cable, rate, model, twin, symbols):
 
 def print_rule(out, cable, rate, twin, exact, geared):
     """Cancellation of the twins with the step rule at the phase ends, beside the table twin and the bound."""
-    from .steprule import RULE_OFFSET, RULE_W_CAP
+    from .rule_values import RULE_OFFSET, RULE_W_CAP
 
     print(f"{cable} {rate} MBd, step rule (offsets {RULE_OFFSET[0]} and {RULE_OFFSET[1]}, W cap {RULE_W_CAP:g}): "
           "cancellation exact / geared / bound at the ends of CANCEL and EQUALIZE and at the end, table twin at "

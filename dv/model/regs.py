@@ -18,6 +18,8 @@ REG_FILT_CFG = sec("REG_FILT_CFG")
 CANCEL_LEN_RESET = 0x10000
 EQUALIZE_LEN_RESET = 0x0C000
 GEAR_LEN_RESET = (0x00800, 0x00400, 0x02000)
+GAIN_GEARS_LSB = sec("GAIN_GEARS_LSB")
+GAIN_GEARS_RESET = sec("GEAR_LEN_1_RESET") >> GAIN_GEARS_LSB & 7
 CANCEL_CHECK_RESET = 0x05
 MSE_EQ_THRESH_RESET = 0x00C000
 # DFE build, THP build
@@ -141,6 +143,8 @@ def _fields(build):
         ("FFE_INIT", REG_FFE_INIT, "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_INIT_RESET),
         ("FILT_CFG", REG_FILT_CFG, "SHIFT", 3, 0, "RW", FILT_SHIFT_RESET),
         ("GEAR_LEN_1", GEAR_LEN_ADDRESSES[1], "LEN", 19, 0, "RW", GEAR_LEN_RESET[1]),
+        ("GEAR_LEN_1", GEAR_LEN_ADDRESSES[1], "GAIN_GEARS", GAIN_GEARS_LSB + 2, GAIN_GEARS_LSB, "RW",
+         GAIN_GEARS_RESET),
         ("GEAR_LEN_2", GEAR_LEN_ADDRESSES[2], "LEN", 19, 0, "RW", GEAR_LEN_RESET[2]),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "PAIRS", 3, 0, "RW", 0xF),
         ("TIMING_CFG", sec("REG_TIMING_CFG"), "KP_SHIFT", 12, 8, "RW", 0x08),
@@ -155,6 +159,10 @@ def _fields(build):
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),
         ("EXCHANGE_LEN", sec("REG_EXCHANGE_LEN"), "LEN", 19, 0, "RW", 0x02000),
         ("LINK", sec("REG_LINK"), "PARTNER_ARMED", 0, 0, "RW", 0),
+        ("STEP_RULE", sec("REG_STEP_RULE"), "ENABLE", 0, 0, "RW", sec("STEP_RULE_RESET") & 1),
+        ("STEP_OFFSET", sec("REG_STEP_OFFSET"), "ECHO", 9, 0, "RW", sec("STEP_OFFSET_RESET") & 0x3FF),
+        ("STEP_OFFSET", sec("REG_STEP_OFFSET"), "NEXT", 25, 16, "RW", sec("STEP_OFFSET_RESET") >> 16 & 0x3FF),
+        ("W_CAP", sec("REG_W_CAP"), "CAP", 31, 0, "RW", sec("W_CAP_RESET")),
     ]
     resets = step_words()
     for c, class_name in enumerate(STEP_CLASSES):

@@ -32,6 +32,8 @@ module tb_timing;
   // The first precursor hold waiting for the loop, fixed for a run (+hold_live)
   reg cfg_hold_live = 1'b0;
   reg [`SEC_STATE_W-1:0] train_state = `SEC_ST_IDLE;
+  reg [`SEC_GEAR_W-1:0] train_gear = '0;
+  reg [`SEC_GEAR_W-1:0] cfg_gain_gears = '0;
   reg [PAIRS*LEVEL_W-1:0] dec_level = '0;
   reg slc_valid = 1'b0;
   reg [PAIRS*`SEC_DEC_W-1:0] slc_decision = '0;
@@ -56,6 +58,8 @@ module tb_timing;
       .cfg_lock_mse    (cfg_lock_mse),
       .cfg_hold_live   (cfg_hold_live),
       .train_state     (train_state),
+      .train_gear      (train_gear),
+      .cfg_gain_gears  (cfg_gain_gears),
       .mse             (mse),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
@@ -74,9 +78,10 @@ module tb_timing;
 
   task automatic trace_cycle;
     $fdisplay(
-        trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
+        trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
         reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift, cfg_ki_shift,
-        cfg_phase_master, cfg_lock_window, slc_decision, dec_level, cfg_lock_mse, mse, phase_code,
+        cfg_phase_master, cfg_lock_window, slc_decision, dec_level, train_gear, cfg_gain_gears,
+        cfg_lock_mse, mse, phase_code,
         timing_lock, lock_lost, ovf_timing, timing_settled, truth);
   endtask
 
@@ -85,7 +90,7 @@ module tb_timing;
     integer fd, got;
     string tag;
     reg [31:0] f_reset, f_valid, f_state, f_master, f_pairs, f_kp, f_ki, f_code, f_window;
-    reg [31:0] f_lock_mse;
+    reg [31:0] f_gear, f_gain, f_lock_mse;
     reg [127:0] f_decision, f_level, f_mse;
     fd = $fopen(case_file, "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file);
@@ -98,7 +103,7 @@ module tb_timing;
       if (tag != "C") $fatal(1, "unknown line '%s' at cycle %0d", tag, cycle);
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           f_reset,
           f_valid,
           f_state,
@@ -110,10 +115,12 @@ module tb_timing;
           f_window,
           f_decision,
           f_level,
+          f_gear,
+          f_gain,
           f_lock_mse,
           f_mse
       );
-      if (got != 13) $fatal(1, "bad stimulus at cycle %0d", cycle);
+      if (got != 15) $fatal(1, "bad stimulus at cycle %0d", cycle);
       reset            = f_reset[0];
       slc_valid        = f_valid[0];
       train_state      = f_state[`SEC_STATE_W-1:0];
@@ -125,6 +132,8 @@ module tb_timing;
       cfg_lock_window  = f_window[15:0];
       slc_decision     = f_decision[PAIRS*`SEC_DEC_W-1:0];
       dec_level        = f_level[PAIRS*LEVEL_W-1:0];
+      train_gear       = f_gear[`SEC_GEAR_W-1:0];
+      cfg_gain_gears   = f_gain[`SEC_GEAR_W-1:0];
       cfg_lock_mse     = f_lock_mse[MSE_W-1:0];
       mse              = f_mse[PAIRS*MSE_W-1:0];
       #0.1;
