@@ -990,6 +990,19 @@ goes on to the next, and EQUALIZE to TRACK (to EXCHANGE in the THP build).
 A failed check sets ``IRQ_STATUS.TRAIN_FAIL`` and restarts as above. The
 end of EXCHANGE is checked as the next section gives.
 
+The CANCEL check cannot ask for the 45 dB the cancellers reach by the end of
+start-up, because the residual carries the ADC noise and CANCEL starts cold.
+Its reset SHIFT of 7 (21.1 dB) sits about 9.5 dB under the worst ratio that
+the float twin with the exact step rule reaches at the end of CANCEL from
+reset values at full size (30.6 dB on the short cable at 200 MBd). The reset
+``CANCEL_LEN`` of 98,304 symbols comes from the same twin. From a cold start
+no step removes more than about 1/8,847 of the excess power per symbol, so
+CANCEL is limited by its rate and not by the noise, and a shorter turn loses
+more than the later phases give back (their filtered slicer error is worth
+about 0.4 of a CANCEL symbol on the short cable). The mid and long cables
+gain 0.5 to 1.5 dB at 400,000 symbols over a turn of 65,536, and the short
+cable stays within 0.5 dB.
+
 In TRACK (the state of cycle ``T0(n + 8) + 15``) each pair counts the
 decisions in a row whose update leaves ``MSE_p`` above ``MSE_DIV_THRESH``. The count is kept in the cycle
 ``T0(n + 8) + 15`` of each decision n the average takes, and is cleared by
@@ -1173,7 +1186,7 @@ the 128 taps. The
 FFE of a converged line has its main tap near ``FFE_INIT`` and its other
 taps well below it, so S is chosen to keep the main tap inside the 8-bit
 range with room to grow while the small taps keep a few bits (the reset
-value 7 maps the INIT value 0.156 to 40 and saturates at 0.5). ``eq`` of a
+value 7 maps the INIT value 0.25 to 64 and saturates at 0.5). ``eq`` of a
 decision before the first after ``reset`` is 0. A build with fewer FFE taps sums m from 0 to
 ``SEC_FFE_TAPS - 1`` over ``eq_p(j - SEC_FFE_PRE + m)`` and keeps every
 cycle of the full size. Only the sign of ``ef`` is used, so the 8-bit products lose
@@ -1285,7 +1298,8 @@ exact in the accumulator. ``W_p`` saturates at ``W_CAP * 2^24``, that is at
 
 Reaching the cap is not an overflow and sets no flag. The cap is the step's
 floor in a long TRACK and keeps the accumulator's width bounded. Its reset
-value stands for a W of 2^22. A cap lowered below ``W_p`` takes effect at the
+value stands for a W of 196,608 (3 * 2^16), a little above the 1.25 * 10^5
+that the full-size start-ups reach at 400,000 symbols. A cap lowered below ``W_p`` takes effect at the
 next addition.
 
 The rule shift of class c (echo 0, NEXT 1) in quarter bits is::
@@ -1296,8 +1310,12 @@ where ``lg(W_p) - 112`` is ``log2 W_p`` in quarter bits and ``OFFSET_c`` is
 the signed field ``STEP_OFFSET.ECHO`` or ``STEP_OFFSET.NEXT``. ``W_p`` counts
 every update of the pair, about eight times the W of one tap, and the offset
 takes up that factor with the symbol variance and ``sqrt(π/2)``:
-``log2(85 / 8) - log2(sqrt(π/2))`` is 3.08 bits, so the reset value of both
-fields is 12.
+``log2(85 / 8) - log2(sqrt(π/2))`` is 3.08 bits, or 12 quarter bits. The
+reset value of both fields is 14, because the quarter-bit floors and the
+mantissas 8, 7, 6 and 5 make the geared step a little coarser than the exact
+rule, and on the short cable at 400 MBd an offset of 14 comes nearest to the
+float twin that runs the exact rule per update (12 lands 0.3 to 1 dB under
+it, 16 about 2 dB under).
 
 The shift used combines the rule with the table. With t the table shift of
 the class (the ``GEARg`` field of `Steps`_):
@@ -1508,12 +1526,19 @@ usual. With GAIN_GEARS at 0 no gear is a gain gear and every class runs as
 its step table gives. With ``GEAR_LEN_1.LEN`` at 0 EQUALIZE keeps gear 0, so
 any GAIN_GEARS above 0 keeps the whole phase in the gain gears.
 
-We need the gain gears because a fixed ``FFE_INIT`` cannot suit every
-cable. The long cable at 400 MBd needs about twice the main tap of the short
-one, and with a soft value far under its level the error sign follows the
+The long cable at 400 MBd needs about twice the main tap of the short one,
+and with a soft value far under its level the error sign follows the
 decision, which drives the first feedback tap the wrong way and keeps the
-eye shut. ``FFE_INIT`` still sets the main tap's starting value, and software
-that programs one suited to its cable can write GAIN_GEARS 0.
+eye shut. A soft value above its level does no such harm on PAM2, because
+every error sign then opposes its decision and the main tap walks down,
+while the feedback taps see signs that do not follow the decisions. So the
+reset ``FFE_INIT`` of 0.25 sits above what every cable needs (0.10 on the
+short cable, 0.23 to 0.27 on the long cable at 400 MBd), and GAIN_GEARS
+resets to 0. A gain gear leaves the main tap where the median soft value
+sits at its level, and with the long cable's intersymbol interference in
+the soft values that is about 0.13, below both the need and the INIT value,
+so the gain gears are for software that starts from a main tap it knows to
+be low.
 
 While the timing loop runs, the first precursor tap (tap ``FFE_PRE - 1``)
 of every pair is held. Without that constraint the FFE re-centres itself on
@@ -2578,7 +2603,7 @@ ignore writes.
      - 19:0
      - LEN
      - RW
-     - 10000
+     - 18000
      - symbols in each of CANCEL and QUIET
    * - 0x041
      - EQUALIZE_LEN
@@ -2599,7 +2624,7 @@ ignore writes.
      - 4:0
      - SHIFT
      - RW
-     - 05
+     - 07
      - CANCEL passes if residual power times 2^SHIFT is below raw power
    * - 0x044
      - MSE_EQ_THRESH
@@ -2657,7 +2682,7 @@ ignore writes.
      - 17:0
      - VALUE
      - RW
-     - 01400
+     - 02000
      - main FFE tap written by INIT (Q3.15)
    * - 0x04A
      - FILT_CFG
@@ -2678,7 +2703,7 @@ ignore writes.
      - 26:24
      - GAIN_GEARS
      - RW
-     - 1
+     - 0
      - EQUALIZE gears below this are gain gears, in which only the FFE main
        tap adapts
    * - 0x04C
@@ -2798,28 +2823,28 @@ ignore writes.
      - 0
      - ENABLE
      - RW
-     - 0
+     - 1
      - echo and NEXT steps follow `Canceller steps`_
    * - 0x081
      - STEP_OFFSET
      - 9:0
      - ECHO
      - RW
-     - 00C
+     - 00E
      - signed offset of the echo rule shift, quarter bits
    * -
      -
      - 25:16
      - NEXT
      - RW
-     - 00C
+     - 00E
      - signed offset of the NEXT rule shift, quarter bits
    * - 0x082
      - W_CAP
      - 31:0
      - CAP
      - RW
-     - 4000000
+     - 300000
      - cap of every ``W_p``, in units of 2^-4
 
 Step-size classes c are echo 0, NEXT 1, FEXT 2, FFE 3, DFE 4; phases h are

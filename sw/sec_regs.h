@@ -251,7 +251,7 @@
 /* Start-up sequence */
 #define SEC_CANCEL_LEN_LEN_SHIFT        0
 #define SEC_CANCEL_LEN_LEN_MASK         0x000FFFFFu
-#define SEC_CANCEL_LEN_RESET            0x00010000u
+#define SEC_CANCEL_LEN_RESET            0x00018000u
 #define SEC_EQUALIZE_LEN_LEN_SHIFT      0
 #define SEC_EQUALIZE_LEN_LEN_MASK       0x000FFFFFu
 #define SEC_EQUALIZE_LEN_RESET          0x0000C000u
@@ -262,7 +262,7 @@
 #define SEC_GEAR_LEN_1_LEN_MASK         0x000FFFFFu
 #define SEC_GEAR_LEN_1_GAIN_GEARS_SHIFT 24
 #define SEC_GEAR_LEN_1_GAIN_GEARS_MASK  0x07000000u
-#define SEC_GEAR_LEN_1_RESET            0x01000400u
+#define SEC_GEAR_LEN_1_RESET            0x00000400u
 #define SEC_GEAR_LEN_2_LEN_SHIFT        0
 #define SEC_GEAR_LEN_2_LEN_MASK         0x000FFFFFu
 #define SEC_GEAR_LEN_2_RESET            0x00002000u
@@ -274,7 +274,7 @@
 #define SEC_LINK_RESET                  0x00000000u
 #define SEC_CANCEL_CHECK_SHIFT_SHIFT    0
 #define SEC_CANCEL_CHECK_SHIFT_MASK     0x0000001Fu
-#define SEC_CANCEL_CHECK_RESET          0x00000005u
+#define SEC_CANCEL_CHECK_RESET          0x00000007u
 #define SEC_MSE_EQ_THRESH_SHIFT         0
 #define SEC_MSE_EQ_THRESH_MASK          0x00FFFFFFu
 #define SEC_MSE_EQ_RESET                0x0000C000u
@@ -297,7 +297,7 @@
 #define SEC_FFE_HOLD_RESET              0xC0000000u
 #define SEC_FFE_INIT_VALUE_SHIFT        0
 #define SEC_FFE_INIT_VALUE_MASK         0x0003FFFFu
-#define SEC_FFE_INIT_RESET              0x00001400u
+#define SEC_FFE_INIT_RESET              0x00002000u
 #define SEC_FILT_CFG_SHIFT_SHIFT        0
 #define SEC_FILT_CFG_SHIFT_MASK         0x0000000Fu
 #define SEC_FILT_CFG_RESET              0x00000007u
@@ -305,15 +305,15 @@
 /* Canceller step rule (STEP_OFFSET fields are signed quarter bits) */
 #define SEC_STEP_RULE_ENABLE_SHIFT      0
 #define SEC_STEP_RULE_ENABLE_MASK       0x00000001u
-#define SEC_STEP_RULE_RESET             0x00000000u
+#define SEC_STEP_RULE_RESET             0x00000001u
 #define SEC_STEP_OFFSET_ECHO_SHIFT      0
 #define SEC_STEP_OFFSET_ECHO_MASK       0x000003FFu
 #define SEC_STEP_OFFSET_NEXT_SHIFT      16
 #define SEC_STEP_OFFSET_NEXT_MASK       0x03FF0000u
-#define SEC_STEP_OFFSET_RESET           0x000C000Cu
+#define SEC_STEP_OFFSET_RESET           0x000E000Eu
 #define SEC_W_CAP_CAP_SHIFT             0
 #define SEC_W_CAP_CAP_MASK              0xFFFFFFFFu
-#define SEC_W_CAP_RESET                 0x04000000u
+#define SEC_W_CAP_RESET                 0x00300000u
 
 /* Timing recovery */
 #define SEC_TIMING_CFG_PAIRS_SHIFT        0

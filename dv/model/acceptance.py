@@ -95,7 +95,8 @@ def main(argv=None, computed=None):
     print(f"start-up from reset at full size ({FULL.echo_taps} echo and {FULL.next_taps} NEXT taps), master, "
           f"{args.symbols} symbols, nothing written but CTRL.MASTER and CTRL.RATE", file=out)
     print("cancellation: echo plus NEXT left by the live coefficients against raw echo power, both from the true "
-          "responses; model and twin run the step table", file=out)
+          "responses; model: the bit-accurate model at reset values; twin: the float twin with the step table alone",
+          file=out)
     print(f"exact: the twin with the exact step rule; geared: the twin with the quarter-bit rule, offsets "
           f"{RULE_OFFSET[0]} and {RULE_OFFSET[1]}, W cap {RULE_W_CAP:g}; both with {RULE_GAIN_GEARS} gain gears, "
           f"CANCEL_LEN {rule.cancel_len}, EQUALIZE_LEN {rule.equalize_len}, GEAR_LEN {rule.gear_len}", file=out)
@@ -134,7 +135,8 @@ def main(argv=None, computed=None):
                   for p in range(PAIRS)), file=out)
         print(f"{cable} {rate} MBd: raw over residual power at the end of CANCEL, exact twin from cold: "
               + " ".join(figure(v, 5) for v in exact["cancel_check_db"]) + " dB", file=out)
-        misses += judge(cable, rate, model, twin, args.symbols)
+        # The geared twin is the float twin of the structure the reset values run
+        misses += judge(cable, rate, model, geared, args.symbols)
         for p in range(PAIRS):
             if exact["cancel"][p] < CANCEL_TARGET_DB:
                 print(f"{cable} {rate} MBd pair {p}: the exact-rule twin reaches {exact['cancel'][p]:.2f} dB, "

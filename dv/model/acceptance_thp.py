@@ -242,14 +242,14 @@ def run_twin(cable, rate, symbols, ours, stop=None, rule=None, settings=None, ga
 
 def rule_job(kind, cable, rate, symbols):
     """Both passes of the twin with the exact or the geared step rule and the rule's registers."""
-    from .acceptance import EXACT_RULE, GEARED_RULE, rule_settings
+    from .acceptance import EXACT_RULE, GEARED_RULE
     from .bound import weighted_bound_db
     from .selftest_startup import check_ratio_db
-    from .rule_values import RULE_FFE_INIT, RULE_GAIN_GEARS
+    from .rule_values import RULE_FFE_INIT, RULE_GAIN_GEARS, RULE_REGISTERS
 
     started = time.monotonic()
     rule = EXACT_RULE if kind == "exact" else GEARED_RULE
-    settings = rule_settings()
+    settings = reset_settings(thp=True).with_values(**RULE_REGISTERS)
     options = dict(rule=rule, settings=settings, gain_gears=RULE_GAIN_GEARS, ffe_init=RULE_FFE_INIT)
     starts = phase_starts(FULL, settings, EXCHANGE_LEN)
     zero = np.zeros((PAIRS, THP_TAPS), dtype=np.int64)
@@ -407,7 +407,8 @@ def main(argv=None):
                   f"{figure(twin['snr'][p])} {figure(twin['bound'][p])} | {str(model['track_errors'][p]):>6s} "
                   f"{str(twin['track_errors'][p]):>6s} | {str(model['track']):>7s}", file=out)
         print_rule(out, cable, rate, twin, results[("exact", cable, rate)], results[("geared", cable, rate)])
-        misses += judge(cable, rate, model, twin, args.symbols)
+        # The SNR target is judged against the geared twin, the float twin of the structure the reset values run
+        misses += judge(cable, rate, model, dict(twin, snr=results[("geared", cable, rate)]["snr"]), args.symbols)
     for (kind, cable, rate), result in results.items():
         print(f"{kind} {cable} {rate} MBd: {result['seconds']:.0f} s", file=out)
     for miss in misses:
