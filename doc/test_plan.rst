@@ -412,19 +412,26 @@ Top-level tests
        reach TRACK clean, as in ``top_link``
      - top_link_early_200 in place; top_link_late failing: the slave fails
        its start-up checks and restarts (known issue)
-   * - top_link_ppm
-     - ``top_link`` with the two ports' clocks 100 ppm apart from reset
-       (``+ppm=100``). The slave must lock in TRACK and hold lock, and both
-       ports make no symbol errors after lock
-     - failing: the far end drifts past the span of the link cable model in
-       CANCEL, before the slave's loop acquires (known issue)
+   * - top_link_ppm, top_link_ppm_m100, top_link_ppm_200,
+       top_link_ppm_m100_200, top_link_thp_ppm, top_link_thp_ppm_m100,
+       top_link_thp_ppm_200, top_link_thp_ppm_m100_200
+     - ``top_link``, ``top_link_mid_200``, ``top_link_thp`` and
+       ``top_link_thp_mid_200`` with the slave's clock 100 ppm slow
+       (``+ppm=100``) or fast (``+ppm=-100``) against the master's from
+       reset. Both ports run from one simulation clock, and each side
+       samples the other's timeline at a phase that drifts at the offset
+       for the whole run. The line's flight time covers twice the drift of
+       the longest run, so the far end has always sent what is sampled.
+       The bounds are those of ``top_link`` and ``top_link_thp``
+     - failing: both ports fail their EQUALIZE check and restart (known
+       issue)
    * - ``make link-sweep`` (outside ``make test``)
-     - the slave's start offset from -64 to 64 codes in steps of 16 and at
-       the usual 10, DFE and THP builds, mid cable at 400 and 200 MBd, each
-       case run with the checks of ``top_link`` or ``top_link_thp``. One
-       line per case gives the beat each port reached TRACK, the slave's
-       lock beat, the symbol errors, the movement of ``phase_code`` and the
-       model's verdict on both traces, and any failing case fails the target
+     - the slave's start offset from -56 to 64 codes in steps of 8, DFE
+       and THP builds, mid cable at 400 and 200 MBd, each case run with the
+       checks of ``top_link`` or ``top_link_thp``. One line per case gives
+       the beat each port reached TRACK, the slave's lock beat, the symbol
+       errors per pair, the movement of ``phase_code`` and the model's
+       verdict on both traces, and any failing case fails the target
      - in place; before the settling rule failing on the early starts and on
        the DFE build's start half a symbol late, and not rerun in full with
        the rule (known issue)

@@ -19,6 +19,7 @@ module sec_link_cable_model #(
 );
 
   localparam int PAIRS = `SEC_PAIRS;
+  localparam int HISTORY = 1024;
 
   // A line-driver word holds until the next beat, as in sec_cable_model
   logic [PAIRS*`SEC_TXDAC_W-1:0] master_word = '0;
@@ -50,7 +51,8 @@ module sec_link_cable_model #(
   sec_cable_model #(
       .MAX_IL_TAPS  (MAX_IL_TAPS),
       .MAX_ECHO_TAPS(MAX_ECHO_TAPS),
-      .MAX_NEXT_TAPS(MAX_NEXT_TAPS)
+      .MAX_NEXT_TAPS(MAX_NEXT_TAPS),
+      .HISTORY      (HISTORY)
   ) u_master_side (
       .clk        (clk),
       .step       (step),
@@ -65,7 +67,8 @@ module sec_link_cable_model #(
   sec_cable_model #(
       .MAX_IL_TAPS  (MAX_IL_TAPS),
       .MAX_ECHO_TAPS(MAX_ECHO_TAPS),
-      .MAX_NEXT_TAPS(MAX_NEXT_TAPS)
+      .MAX_NEXT_TAPS(MAX_NEXT_TAPS),
+      .HISTORY      (HISTORY)
   ) u_slave_side (
       .clk        (clk),
       .step       (step),
@@ -76,6 +79,15 @@ module sec_link_cable_model #(
       .tx_data    (slave_tx_data),
       .line_signal(slave_line)
   );
+
+  // A far end sampled further back than the history holds would wrap onto
+  // newer levels, so we stop instead
+  always @(posedge clk) begin
+    if (step && (u_master_side.il_taps - master_slip > HISTORY ||
+                 u_slave_side.il_taps - slave_slip > HISTORY))
+      $fatal(1, "link cable: far end sampled %0d and %0d symbols back, history %0d",
+             -master_slip, -slave_slip, HISTORY);
+  end
 
   // Both sides take the same responses, cut to the taps the build cancels
   task automatic load(string path, int echo_count, int next_count);

@@ -6,7 +6,8 @@
 
 TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_200 \
                   top_link_long_400 top_link_long_200 top_link_early top_link_late \
-                  top_link_early_200 top_link_ppm
+                  top_link_early_200 top_link_ppm top_link_ppm_m100 top_link_ppm_200 \
+                  top_link_ppm_m100_200
 TESTS += $(TOP_TESTS_LINK)
 TOP_TESTS_LINK += top_link_mid_400_full
 
@@ -15,7 +16,8 @@ TOP_TESTS_LINK += top_link_mid_400_full
 TOP_TESTS_LINK_THP := top_link_thp top_link_thp_mid_200 top_link_thp_short_400 \
                       top_link_thp_short_200 top_link_thp_long_400 top_link_thp_long_200 \
                       top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed \
-                      top_link_thp_early
+                      top_link_thp_early top_link_thp_ppm top_link_thp_ppm_m100 \
+                      top_link_thp_ppm_200 top_link_thp_ppm_m100_200
 TESTS += $(TOP_TESTS_LINK_THP)
 
 LINK_OUT     := $(BUILD)/link
@@ -47,10 +49,18 @@ link_dir = $(if $(filter %_full,$(1)),full,obj)
 # Tests that run another test's line with the slave's start or clock moved.
 # top_link_early samples 33 codes earlier than top_link, where the THP build's
 # top_link_thp_early starts as well, and top_link_late half a symbol late.
+# The _ppm tests run the slave's clock 100 ppm slow (_m100 fast) from reset.
 link_args_top_link_early    := +test=top_link +slave_offset=-23
 link_args_top_link_late     := +test=top_link +slave_offset=64
 link_args_top_link_early_200 := +test=top_link_mid_200 +slave_offset=-23
 link_args_top_link_ppm      := +test=top_link +ppm=100
+link_args_top_link_ppm_m100 := +test=top_link +ppm=-100
+link_args_top_link_ppm_200  := +test=top_link_mid_200 +ppm=100
+link_args_top_link_ppm_m100_200 := +test=top_link_mid_200 +ppm=-100
+link_args_top_link_thp_ppm  := +test=top_link_thp +ppm=100
+link_args_top_link_thp_ppm_m100 := +test=top_link_thp +ppm=-100
+link_args_top_link_thp_ppm_200 := +test=top_link_thp_mid_200 +ppm=100
+link_args_top_link_thp_ppm_m100_200 := +test=top_link_thp_mid_200 +ppm=-100
 link_args = $(or $(link_args_$(1)),+test=$(patsubst %_full,%,$(1)))
 
 # Each port writes its own trace, and the model replays both
@@ -87,9 +97,10 @@ $(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
 
 # Start-phase sweep outside make test: the slave's start offset in codes over
 # both builds, mid cable, both rates, in parallel
-SWEEP_OFFSETS ?= -64 -48 -32 -16 0 10 16 32 48 64
-SWEEP_JOBS    ?= 4
-SWEEP_PPM     ?= 0
+SWEEP_OFFSETS    ?= -56 -48 -40 -32 -24 -16 -8 0 8 16 24 32 40 48 56 64
+SWEEP_JOBS       ?= 4
+SWEEP_CHECK_JOBS ?= 2
+SWEEP_PPM        ?= 0
 
 .PHONY: link-sweep
 link-sweep:
@@ -98,4 +109,4 @@ link-sweep:
 	@flock $(LINK_OUT)/thp.lock $(MAKE) --no-print-directory $(LINK_OUT)/thp/Vsec_tb_link
 	@$(PYTHON) dv/tb/link_sweep.py --out $(LINK_OUT)/sweep --dfe $(LINK_OUT)/obj/Vsec_tb_link \
 	    --thp $(LINK_OUT)/thp/Vsec_tb_link --cases dv/tests/cases --offsets "$(SWEEP_OFFSETS)" \
-	    --ppm $(SWEEP_PPM) --jobs $(SWEEP_JOBS)
+	    --ppm $(SWEEP_PPM) --jobs $(SWEEP_JOBS) --check-jobs $(SWEEP_CHECK_JOBS)

@@ -411,6 +411,10 @@ module sec_tb_link #(
   int line_rate = 400;
   localparam int TRACK_BEATS = 8192;
 
+  // How early each side samples the far end, in codes (see link_start)
+  localparam int MARGIN_SYMBOLS = 4;
+  int margin_codes = MARGIN_SYMBOLS * (1 << `SEC_PHASE_W);
+
   function automatic int cancel_beats();
     return phase_beats != 0 ? phase_beats : `SEC_CANCEL_LEN_RESET;
   endfunction
@@ -481,8 +485,13 @@ module sec_tb_link #(
   // its own delay, because the cable skews the pairs and an unaided FFE may
   // settle on a different cursor per pair. The delay is found over the first
   // half of the window and held for the rest, where a pair may have at most
-  // 1 % symbol errors, as the ADC noise makes a few.
+  // 1 % symbol errors, as the ADC noise makes a few. The search widens by
+  // the flight time that a clock offset adds to the line.
   localparam int MAX_DELAY = 64;
+
+  function automatic int delay_limit();
+    return MAX_DELAY + 2 * (margin_codes / (1 << `SEC_PHASE_W) - MARGIN_SYMBOLS);
+  endfunction
 
   task automatic decisions_check(int port, int beats);
     int other = PORTS - 1 - port;
@@ -494,7 +503,7 @@ module sec_tb_link #(
     string text = "";
     for (int p = 0; p < PAIRS; p++) begin
       int best_delay = 0, best_errors = beats + 1, count;
-      for (int delay = 0; delay < MAX_DELAY; delay++) begin
+      for (int delay = 0; delay < delay_limit(); delay++) begin
         count = symbol_errors(port, other, p, first, middle, delay);
         if (count < best_errors) begin
           best_errors = count;
@@ -561,13 +570,20 @@ module sec_tb_link #(
 
   // The slave's loop running away shows as its code moving by symbols. We stop
   // the run with a failure before a sampling phase slips past the far end.
+  // With a clock offset a locked loop cancels the drift, so the code may move
+  // by the drift on top.
   localparam int RUNAWAY_CODES = 3 * (1 << `SEC_PHASE_W);
+
+  function automatic int runaway_limit();
+    longint drift_codes = u_slave_interp.drift >>> 16;
+    return RUNAWAY_CODES + int'(drift_codes < 0 ? -drift_codes : drift_codes);
+  endfunction
 
   task automatic runaway_watch(string name);
     forever begin
       @(posedge clk);
-      if (u_slave_interp.code_unwrapped > RUNAWAY_CODES ||
-          u_slave_interp.code_unwrapped < -RUNAWAY_CODES) begin
+      if (u_slave_interp.code_unwrapped > runaway_limit() ||
+          u_slave_interp.code_unwrapped < -runaway_limit()) begin
         fail($sformatf("slave phase_code moved %0d codes, slave in %s",
                        u_slave_interp.code_unwrapped, state_name(train_state[SLAVE])));
         link_end(name);
@@ -592,7 +608,20 @@ module sec_tb_link #(
   // Both ports leave reset together with AUTO_START, so their timelines line
   // up. Each side samples the far end four symbols early, which the receiver
   // does not notice and which leaves room for the code to move either way.
-  localparam int MARGIN_CODES = 4 * (1 << `SEC_PHASE_W);
+  //
+  // Both ports run from one clock, so a clock offset is the far end's
+  // timeline resampled at a drifting phase. Sampling later than the far end
+  // has sent cannot be formed, so with an offset the line gets a flight time
+  // that covers twice the drift of the whole run (a start-up may take twice
+  // its nominal length before a wait fails). Up to second order in the
+  // offset this is the line between two free clocks, whose far end has sent
+  // that much more by then.
+  function automatic int flight_codes(int startups, int ppm);
+    longint run_beats = 2 * longint'(startups) * startup_beats() + TRACK_BEATS;
+    longint drift = (run_beats * (ppm < 0 ? -ppm : ppm) + 999_999) / 1_000_000;
+    return int'(MARGIN_SYMBOLS + 2 * drift) * (1 << `SEC_PHASE_W);
+  endfunction
+
   bit detector_from_track = 1'b0;
   bit hold_from_live = 1'b0;
   logic [3:0] track_pairs = 4'hf;
@@ -634,9 +663,13 @@ module sec_tb_link #(
     side[SLAVE].u_adc.noise = 1;
     side[MASTER].u_pcs.follow_state = 1'b1;
     side[SLAVE].u_pcs.follow_state = 1'b1;
-    u_slave_interp.phase_step(slave_offset - MARGIN_CODES);
+    margin_codes = flight_codes(startups, ppm);
+    if (ppm != 0)
+      $display("clocks %0d ppm apart, far end sampled %0d symbols late", ppm,
+               margin_codes / (1 << `SEC_PHASE_W));
+    u_slave_interp.phase_step(slave_offset - margin_codes);
     u_slave_interp.offset_ppm = ppm;
-    u_master_interp.phase_step(-slave_offset - MARGIN_CODES);
+    u_master_interp.phase_step(-slave_offset - margin_codes);
     u_master_interp.offset_ppm = -ppm;
 
     repeat (16) @(posedge clk);
@@ -654,7 +687,28 @@ module sec_tb_link #(
 
     fork
       runaway_watch(name);
+      equalize_report(MASTER);
+      equalize_report(SLAVE);
     join_none
+  endtask
+
+  // MSE of each pair shortly before the first EQUALIZE check, against its
+  // threshold, so that a failed check shows by how much
+  localparam int REPORT_LEAD_BEATS = 256;
+
+  task automatic equalize_report(int port);
+    logic [31:0] mse, threshold;
+    string text = "";
+    while (train_state[port] !== `SEC_ST_EQUALIZE) @(posedge clk);
+    wait_beats(equalize_beats() > 2 * REPORT_LEAD_BEATS ? equalize_beats() - REPORT_LEAD_BEATS :
+                                                          equalize_beats() / 2);
+    for (int p = 0; p < PAIRS; p++) begin
+      mm_read(port, `SEC_REG_MSE0 + p, mse);
+      text = {text, $sformatf(" %0.4f", real'(mse) / 65536.0)};
+    end
+    mm_read(port, `SEC_REG_MSE_EQ, threshold);
+    $display("%s MSE near the end of EQUALIZE:%s, MSE_EQ_THRESH %0.4f, phase_code moved %0d codes",
+             port_name[port], text, real'(threshold) / 65536.0, u_slave_interp.code_unwrapped);
   endtask
 
   task automatic line_load(string cable, int rate);
@@ -669,7 +723,7 @@ module sec_tb_link #(
     int lock_beats;
     slave_lock_watch(TRACK_BEATS, lock_beats);
     $display("slave sampling position %0d codes, phase_code moved %0d codes",
-             slave_slip * (1 << `SEC_PHASE_W) + int'(slave_phase) + MARGIN_CODES,
+             slave_slip * (1 << `SEC_PHASE_W) + int'(slave_phase) + margin_codes,
              u_slave_interp.code_unwrapped);
     decisions_check(MASTER, TRACK_BEATS / 2);
     decisions_check(SLAVE, TRACK_BEATS / 2);

@@ -175,7 +175,7 @@ no full `.ci/run` of it has been timed.
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
 | `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
-| `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_JOBS=4]` | the two linked ports from reset values with the slave starting -64 to 64 codes off, DFE and THP builds, mid cable at both rates, up to four cases at a time, one line per case, failing on any failing case; outside `make test` |
+| `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_JOBS=4] [SWEEP_CHECK_JOBS=2] [SWEEP_PPM=0]` | the two linked ports from reset values with the slave starting -56 to 64 codes off in steps of 8, DFE and THP builds, mid cable at both rates, up to four simulations and two model checks at a time, one line per case with the symbol errors per pair, failing on any failing case; outside `make test` |
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
 only appends. A new row is pending and becomes active once its unit's own
