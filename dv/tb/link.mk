@@ -16,7 +16,7 @@ TOP_TESTS_LINK += top_link_mid_400_full
 TOP_TESTS_LINK_THP := top_link_thp top_link_thp_mid_200 top_link_thp_short_400 \
                       top_link_thp_short_200 top_link_thp_long_400 top_link_thp_long_200 \
                       top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed \
-                      top_link_thp_early top_link_thp_ppm top_link_thp_ppm_m100 \
+                      top_link_thp_early top_link_thp_late top_link_thp_ppm top_link_thp_ppm_m100 \
                       top_link_thp_ppm_200 top_link_thp_ppm_m100_200
 TESTS += $(TOP_TESTS_LINK_THP)
 
@@ -48,10 +48,12 @@ link_dir = $(if $(filter %_full,$(1)),full,obj)
 
 # Tests that run another test's line with the slave's start or clock moved.
 # top_link_early samples 33 codes earlier than top_link, where the THP build's
-# top_link_thp_early starts as well, and top_link_late half a symbol late.
+# top_link_thp_early starts as well, and top_link_late and top_link_thp_late
+# half a symbol late, where a restart may be needed within the sweep's limit.
 # The _ppm tests run the slave's clock 100 ppm slow (_m100 fast) from reset.
 link_args_top_link_early    := +test=top_link +slave_offset=-23
-link_args_top_link_late     := +test=top_link +slave_offset=64
+link_args_top_link_late     := +test=top_link +slave_offset=64 +startup_limit=400000
+link_args_top_link_thp_late := +test=top_link_thp +slave_offset=64 +startup_limit=400000
 link_args_top_link_early_200 := +test=top_link_mid_200 +slave_offset=-23
 link_args_top_link_ppm      := +test=top_link +ppm=100
 link_args_top_link_ppm_m100 := +test=top_link +ppm=-100

@@ -2,7 +2,7 @@
 
 Usage: python3 dv/tb/link_sweep.py --out DIR --dfe BIN --thp BIN --cases DIR
        [--offsets "-56 -48 ..."] [--rates "400 200"] [--builds "dfe thp"]
-       [--ppm N] [--jobs N] [--check-jobs N] [--sim-prefix CMD]
+       [--ppm N] [--jobs N] [--check-jobs N] [--startup-limit BEATS] [--sim-prefix CMD]
 """
 
 import argparse
@@ -29,7 +29,8 @@ def run_sim(args, build, rate, offset):
     binary = Path(args.dfe if build == "dfe" else args.thp).resolve()
     command = args.sim_prefix.split() + [
         "nice", str(binary), f"+test={test_name(build, rate)}", f"+trace_name={name}",
-        f"+slave_offset={offset}", f"+ppm={args.ppm}", f"+cases={Path(args.cases).resolve()}",
+        f"+slave_offset={offset}", f"+ppm={args.ppm}", f"+startup_limit={args.startup_limit}",
+        f"+cases={Path(args.cases).resolve()}",
         "+verilator+seed+1"]
     with open(case_dir / "sim.log", "w") as log:
         sim = subprocess.run(command, cwd=case_dir, stdout=log, stderr=subprocess.STDOUT)
@@ -91,6 +92,8 @@ def main():
     parser.add_argument("--ppm", type=int, default=0)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--check-jobs", type=int, default=2)
+    parser.add_argument("--startup-limit", type=int, default=400000,
+                        help="beats within which both ports must reach TRACK, restarts included")
     parser.add_argument("--sim-prefix", default="", help="command put before each simulation")
     args = parser.parse_args()
 

@@ -423,6 +423,14 @@ module sec_tb_link #(
     return phase_beats != 0 ? phase_beats : `SEC_EQUALIZE_LEN_RESET;
   endfunction
 
+  // +startup_limit=<beats> lets a start-up restart within that many beats,
+  // as the start-phase sweep allows
+  int startup_limit = 0;
+
+  function automatic int startup_wait();
+    return startup_limit > startup_beats() ? startup_limit : startup_beats();
+  endfunction
+
   function automatic int startup_beats();
     return 8 + FLUSH + 2 * cancel_beats() + equalize_beats() +
         (THP != 0 ? `SEC_EXCHANGE_LEN_RESET : 0) + 200;
@@ -617,7 +625,7 @@ module sec_tb_link #(
   // offset this is the line between two free clocks, whose far end has sent
   // that much more by then.
   function automatic int flight_codes(int startups, int ppm);
-    longint run_beats = 2 * longint'(startups) * startup_beats() + TRACK_BEATS;
+    longint run_beats = 2 * longint'(startups) * startup_wait() + TRACK_BEATS;
     longint drift = (run_beats * (ppm < 0 ? -ppm : ppm) + 999_999) / 1_000_000;
     return int'(MARGIN_SYMBOLS + 2 * drift) * (1 << `SEC_PHASE_W);
   endfunction
@@ -655,7 +663,7 @@ module sec_tb_link #(
     logic [31:0] timing_cfg;
     line_rate = rate;
     half_rate = (rate == 200);
-    max_cycles = 8 * (startups * startup_beats() + TRACK_BEATS);
+    max_cycles = 8 * (startups * startup_wait() + TRACK_BEATS);
     void'($value$plusargs("trace_name=%s", trace_name));
     traces_open(trace_name);
     line_load(cable, rate);
@@ -744,8 +752,8 @@ module sec_tb_link #(
     else if ($value$plusargs("slave_ffe_hold=%h", slave_ffe_hold))
       mm_write(SLAVE, `SEC_REG_FFE_HOLD, slave_ffe_hold);
     fork
-      wait_track(MASTER, startup_beats());
-      wait_track(SLAVE, startup_beats());
+      wait_track(MASTER, startup_wait());
+      wait_track(SLAVE, startup_wait());
     join
     if (hold_from_live) slave_hold_from_live();
     if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800 | track_pairs);
@@ -832,8 +840,8 @@ module sec_tb_link #(
     logic [1:0] response;
     bit nonzero = 1'b0;
     fork
-      wait_state(from, `SEC_ST_EXCHANGE, startup_beats());
-      wait_state(to, `SEC_ST_EXCHANGE, startup_beats());
+      wait_state(from, `SEC_ST_EXCHANGE, startup_wait());
+      wait_state(to, `SEC_ST_EXCHANGE, startup_wait());
     join
     if (errors != 0) return;
     mm_read(from, `SEC_REG_STATUS, status);
@@ -993,8 +1001,8 @@ module sec_tb_link #(
     for (int port = 0; port < PORTS; port++) retrain_cycles[port].delete();
     exchange_both(ARM_ON_TIME, ARM_ON_TIME);
     fork
-      wait_track(MASTER, startup_beats());
-      wait_track(SLAVE, startup_beats());
+      wait_track(MASTER, startup_wait());
+      wait_track(SLAVE, startup_wait());
     join
     exchange_end_check(0, `SEC_ST_TRACK);
     retrain_check(0, 0);
@@ -1120,6 +1128,7 @@ module sec_tb_link #(
     void'($value$plusargs("phase_beats=%d", phase_beats));
     void'($value$plusargs("track_pairs=%h", track_pairs));
     void'($value$plusargs("slave_offset=%d", slave_offset));
+    void'($value$plusargs("startup_limit=%d", startup_limit));
     plain_setup = !$test$plusargs("tuned_setup");
     if (name.substr(0, 11) == "top_link_thp" && THP == 0) $fatal(1, "%s needs the THP build", name);
     case (name)
