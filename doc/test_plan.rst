@@ -405,13 +405,16 @@ Top-level tests
        codes earlier, where the restart tests' second start-up begins. Both
        ports must reach TRACK clean
      - in place
-   * - top_link_late, top_link_early_200
-     - ``top_link`` with the slave starting half a symbol late
-       (``+slave_offset=64``), and ``top_link_mid_200`` with it starting 33
-       codes earlier than usual (``+slave_offset=-23``). Both ports must
-       reach TRACK clean, as in ``top_link``
-     - top_link_early_200 in place; top_link_late failing: the slave fails
-       its start-up checks and restarts (known issue)
+   * - top_link_late, top_link_thp_late, top_link_early_200
+     - ``top_link`` and ``top_link_thp`` with the slave starting half a
+       symbol late (``+slave_offset=64``), where a restart is allowed within
+       400,000 beats (``+startup_limit=400000``), and ``top_link_mid_200``
+       with it starting 33 codes earlier than usual
+       (``+slave_offset=-23``). Both ports must reach TRACK clean, as in
+       ``top_link``
+     - top_link_early_200 in place; top_link_late and top_link_thp_late
+       failing: the slave fails its EQUALIZE check and restarts alone
+       (known issue)
    * - top_link_ppm, top_link_ppm_m100, top_link_ppm_200,
        top_link_ppm_m100_200, top_link_thp_ppm, top_link_thp_ppm_m100,
        top_link_thp_ppm_200, top_link_thp_ppm_m100_200
@@ -432,9 +435,9 @@ Top-level tests
        the beat each port reached TRACK, the slave's lock beat, the symbol
        errors per pair, the movement of ``phase_code`` and the model's
        verdict on both traces, and any failing case fails the target
-     - in place; before the settling rule failing on the early starts and on
-       the DFE build's start half a symbol late, and not rerun in full with
-       the rule (known issue)
+     - in place; with the settling rule run at 400 MBd for part of the
+       offsets, failing from 32 codes early and 32 codes late in the DFE
+       build and from 48 codes late in the THP build (known issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change

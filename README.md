@@ -427,24 +427,42 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   7,698 and 7,560 without it (`timing_settle_400`, `timing_settle_200`).
   Tests that program `FFE_HOLD.VALUE`, such as the loaded-set tracking
   tests, do not wait.
-- Before the settling rule, the start-phase sweep (`make link-sweep`) on
-  the mid cable at 400 MBd showed the DFE build's slave running away in EQUALIZE from every start 16
-  to 48 codes early, and reaching TRACK and then running away from 64 codes
-  early. Starting half a symbol late (`top_link_late`) it reaches TRACK and
-  claims lock, loses lock 454 beats later with its `phase_code` 111 codes
-  back, and both ports get most decisions wrong. Starts from 0 to 48 codes
-  late train clean. At 200 MBd starts 23 and 32 codes early train clean
-  (`top_link_early_200`), but from 64 codes early the slave reaches TRACK
-  and never locks, with 107 wrong decisions on one pair. The THP build's slave runs away in EQUALIZE from
-  32 codes early and trains clean from 64 codes early and from 32 and 64
-  codes late. Every trace of the sweep matches the model. The sweep has not been rerun in full with the
-  rule.
+- With the settling rule the start-phase sweep (`make link-sweep`) has been
+  run at 400 MBd on the mid cable for part of its 16 offsets, not yet at
+  200 MBd. Both traces of every case run match the model. In the DFE build
+  starts 16 codes early, on time and 16 codes late train clean, while 32
+  codes late the slave's worst pair has 21 wrong decisions in 2,048 and 32
+  codes early the master's has 23, just above the 1 % bound. 48 codes early
+  the master gets 407 to 629 wrong per pair, 48 codes late the slave never
+  locks in TRACK and gets 385 to 494 wrong per pair, and half a symbol late
+  (`top_link_late`) the slave fails its EQUALIZE check while the master
+  reaches TRACK. In the THP build starts from 32 codes early to 32 codes
+  late pass, 48 codes late the slave gets 46 to 101 wrong per pair, and
+  half a symbol late (`top_link_thp_late`) the slave fails EQUALIZE while
+  the master passes it and restarts only at the end of EXCHANGE, 8,192
+  beats later, after which every CANCEL check of both ports fails because
+  their turns overlap. So in the THP build a slave that restarts alone does
+  not train again, whatever phase it restarts from. In the DFE build the
+  master stays in TRACK when the slave restarts, and what the slave's second
+  start-up does against it has not been run.
 - Two linked ports whose clocks are 100 ppm apart from reset
-  (`top_link_ppm`) cannot be run yet. The slave's loop only acquires in
-  EQUALIZE, and by then the far end has drifted past the 4 symbols of
-  sampling margin that the link cable model spans, so the testbench stops
-  in CANCEL. How a slave's start-up absorbs a frequency offset before
-  EQUALIZE is not yet specified.
+  (`top_link_ppm`, `_m100`, `_200`, `_m100_200` and the same four as
+  `top_link_thp_ppm`) fail in both builds at both rates. The link
+  testbench now keeps the offset for the whole run: both ports run from one
+  simulation clock, each side samples the other's timeline at a phase that
+  drifts at the offset, and the line's flight time (78 symbols at 100 ppm,
+  82 in the THP build) covers twice the drift of the longest run, so the far
+  end has always sent what is sampled. By the start of EQUALIZE the slave's
+  phase has slid 1,680 codes (13 symbols) and slides 628 codes more through
+  EQUALIZE. The slave's eye never stays open for the 4,096 decisions of the
+  settling rule, so its loop never starts and `phase_code` never moves, and
+  its free-running transmit slides the same way past the master's sampling.
+  Near the end of EQUALIZE in `top_link_ppm` the master's MSE is 118.6,
+  256.0, 256.0 and 105.5 level squared and the slave's 26.8, 17.0, 15.6
+  and 26.0, against an `MSE_EQ_THRESH` of 0.75 (0.069 to 0.100 on both ports
+  without the offset), so both ports fail the EQUALIZE check in cycle
+  180,516 and restart. `top_link_thp_ppm` fails the same way (master 99.1,
+  170.9, 256.0 and 102.8, slave 26.6, 24.9, 26.4 and 26.8).
 - From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
   lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
   TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
