@@ -437,7 +437,8 @@ Top-level tests
        verdict on both traces, and any failing case fails the target
      - in place; with the settling rule run at 400 MBd for part of the
        offsets, failing from 32 codes early and 32 codes late in the DFE
-       build and from 48 codes late in the THP build (known issue)
+       build and from 40 codes late and 48 codes early in the THP build
+       (known issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change

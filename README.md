@@ -428,20 +428,22 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   Tests that program `FFE_HOLD.VALUE`, such as the loaded-set tracking
   tests, do not wait.
 - With the settling rule the start-phase sweep (`make link-sweep`) has been
-  run at 400 MBd on the mid cable for part of its 16 offsets, not yet at
-  200 MBd. Both traces of every case run match the model. In the DFE build
-  starts 16 codes early, on time and 16 codes late train clean, while 32
-  codes late the slave's worst pair has 21 wrong decisions in 2,048 and 32
-  codes early the master's has 23, just above the 1 % bound. 48 codes early
-  the master gets 407 to 629 wrong per pair, 48 codes late the slave never
-  locks in TRACK and gets 385 to 494 wrong per pair, and half a symbol late
-  (`top_link_late`) the slave fails its EQUALIZE check while the master
-  reaches TRACK. In the THP build starts from 32 codes early to 32 codes
-  late pass, 48 codes late the slave gets 46 to 101 wrong per pair, and
-  half a symbol late (`top_link_thp_late`) the slave fails EQUALIZE while
-  the master passes it and restarts only at the end of EXCHANGE, 8,192
-  beats later, after which every CANCEL check of both ports fails because
-  their turns overlap. So in the THP build a slave that restarts alone does
+  run on the mid cable at 400 MBd only, for 13 of its 16 offsets in the DFE
+  build and 14 in the THP build, and not at 200 MBd. Both traces of every
+  case checked match the model. Starts from 24 codes early to 24 codes late
+  pass in both builds, and the THP build passes 32 codes either way too. In
+  the DFE build the worst pair has 23 wrong decisions in 2,048 at 32 codes
+  early (master) and 21 at 32 codes late (slave), just above the 1 %
+  bound. The DFE master gets up to 70 wrong per pair at 40 codes early and
+  up to 629 at 48 codes early, and the THP master up to 136 at 48 codes
+  early. Late starts hurt the slave: at 40 codes late in the DFE build it
+  loses lock 454 beats into TRACK, at 48 codes late it never locks (385 to
+  494 wrong per pair), and the THP slave gets up to 26 wrong per pair at 40
+  codes late and 46 to 101 at 48. Half a symbol late (`top_link_late`,
+  `top_link_thp_late`) the slave fails its EQUALIZE check while the master
+  passes it. In the THP build the master then restarts only at the end of
+  EXCHANGE, 8,192 beats later, after which every CANCEL check of both ports
+  fails because their turns overlap, so a slave that restarts alone does
   not train again, whatever phase it restarts from. In the DFE build the
   master stays in TRACK when the slave restarts, and what the slave's second
   start-up does against it has not been run.
