@@ -428,17 +428,19 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   Tests that program `FFE_HOLD.VALUE`, such as the loaded-set tracking
   tests, do not wait.
 - With the settling rule the start-phase sweep (`make link-sweep`) has been
-  run on the mid cable at 400 MBd only, for 13 of its 16 offsets in the DFE
-  build and 14 in the THP build, and not at 200 MBd. Both traces of every
-  case checked match the model. Starts from 24 codes early to 24 codes late
+  run on the mid cable at 400 MBd only, for 14 of its 16 offsets in each
+  build (not 56 codes early, nor 0 in the DFE build or 56 codes late in the
+  THP build), and not at 200 MBd. Both traces of every case checked match
+  the model, and the model checks of the cases 40 codes either way and 56
+  codes late were not finished. Starts from 24 codes early to 24 codes late
   pass in both builds, and the THP build passes 32 codes either way too. In
   the DFE build the worst pair has 23 wrong decisions in 2,048 at 32 codes
   early (master) and 21 at 32 codes late (slave), just above the 1 %
   bound. The DFE master gets up to 70 wrong per pair at 40 codes early and
-  up to 629 at 48 codes early, and the THP master up to 136 at 48 codes
-  early. Late starts hurt the slave: at 40 codes late in the DFE build it
-  loses lock 454 beats into TRACK, at 48 codes late it never locks (385 to
-  494 wrong per pair), and the THP slave gets up to 26 wrong per pair at 40
+  up to 629 at 48 codes early, and the THP master up to 31 at 40 codes
+  early and 136 at 48. Late starts hurt the slave: at 40 codes late in the
+  DFE build it loses lock 454 beats into TRACK, at 48 and 56 codes late it
+  never locks (385 to 494 and 810 to 1,023 wrong per pair), and the THP slave gets up to 26 wrong per pair at 40
   codes late and 46 to 101 at 48. Half a symbol late (`top_link_late`,
   `top_link_thp_late`) the slave fails its EQUALIZE check while the master
   passes it. In the THP build the master then restarts only at the end of
