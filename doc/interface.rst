@@ -3000,6 +3000,11 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_adapt
      - as held
      - ``Ares_p`` and ``M_p`` of cycle t, 4 x 39 bits each
+   * - ``res_armed``, ``error_armed``
+     - sec_train
+     - sec_adapt
+     - as held
+     - ``N_A`` and ``N_M`` of cycle t at least ``2^MSE_CFG.LEAK`` of cycle t
    * - ``train_state``, ``train_gear``
      - sec_train
      - sec_adapt, sec_top

@@ -28,7 +28,7 @@
     if (index inside {['h020 : 'h023]}) return KIND_WC;
     if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h054, 'h058})
       return KIND_RW;
-    if (index inside {['h060 : 'h07D]}) return KIND_RW;
+    if (index inside {['h060 : 'h07D], ['h080 : 'h082]}) return KIND_RW;
     return KIND_NONE;
   endfunction
 
@@ -51,6 +51,9 @@
       'h051: return 32'h7F;
       'h052: return 32'hFFFF;
       'h058: return {2'd0, 2'h3, 3'd0, 9'h1FF, 7'd0, 9'h1FF};
+      'h080: return 32'h1;
+      'h081: return {6'd0, 10'h3FF, 6'd0, 10'h3FF};
+      'h082: return 32'hFFFF_FFFF;
       default: begin
         if (index inside {['h010 : 'h013]}) return {4'd0, 12'hFFF, 6'd0, 10'h3FF};
         if (index inside {['h014 : 'h017]}) return {18'd0, 6'h3F, 3'd0, 5'h1F};
@@ -119,6 +122,9 @@
       'h052: return 32'h0100;
       'h054: return `SEC_LOCK_LIMIT_RESET;
       'h058: return {16'h0140, 16'h0000};
+      'h080: return `SEC_STEP_RULE_RESET;
+      'h081: return `SEC_STEP_OFFSET_RESET;
+      'h082: return `SEC_W_CAP_RESET;
       default: begin
         if (index inside {['h010 : 'h013]}) return {16'h0400, 16'h0000};
         if (index inside {['h060 : 'h07D]}) return ref_step_reset(index - 'h060);
