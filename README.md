@@ -307,6 +307,8 @@ specification.
 | sec_thp (precoder) at full size, worst setup slack | +480.4 ps, 145,325 cells, 17,615 um2 | `make synth UNIT=sec_thp` |
 | sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +142.0 ps, 106,871 cells, 13,567.9 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
 | sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +905.8 ps, 24,640 cells, 2,856.7 um2 | `make synth UNIT=sec_adapt_group` |
+| sec_adapt_group at full size with the step rule's scaled steps (RULE 1), worst setup slack | +542.7 ps, 30,811 cells, 3,504.9 um2 | `make synth UNIT=sec_adapt_group PARAMS="-set RULE=1"` |
+| sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
 | sec_csr (DFE build), worst setup slack | +1,068.1 ps, 15,687 cells, 2,134.5 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (two victim pairs adapted), worst setup slack | +1,013.5 ps, 35,414 cells, 4,413.2 um2 | `make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set FEXT_TAPS=6 -set FFE_TAPS=12 -set FFE_PRE=8 -set DFE_TAPS=8 -set VICTIMS=2"` |
