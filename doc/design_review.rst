@@ -408,3 +408,80 @@ yet, and the row stays open until that test passes.
        by half a symbol (64 codes) in that cycle. A master never moves.
      - ``timing_mse_400``, ``timing_mse_200``, ``timing_thp_mse_400``, and
        the bound checker's assertion on the move in every simulation
+   * - 36
+     - Short cable, weakest pair, raw echo 32 dB over the ADC noise. From a
+       cold start no step removes more than about 1/8,847 of the excess per
+       symbol, so CANCEL ends near 27 to 30 dB. A CANCEL check set from the
+       least-squares bound (say 30 dB) fails every start and retrains
+       forever.
+     - high
+     - The CANCEL check and the phase lengths come from the float twin run
+       cold with the exact step rule. ``CANCEL_CHECK.SHIFT`` resets to 7
+       (21.1 dB), about 9.5 dB under the worst ratio that twin reaches at
+       the end of CANCEL (30.6 dB), and ``CANCEL_LEN`` to 98,304, because
+       CANCEL is limited by its rate and a shorter turn loses more than the
+       later phases give back. The short cable misses 45 dB even with the
+       exact rule (known issue).
+     - ``make startup-acceptance``, which prints the exact-rule twin and the
+       weighted bound at the end of each phase, every check enabled
+   * - 37
+     - A bad set triggers ``DIVERGE`` and a retrain. W still holds the last
+       start-up's sum, so the first CANCEL step is about 45,000 times under
+       the cap and the retrain barely moves the cancellers. A day of TRACK
+       grows log2 W by 26 bits, the step rounds to zero and W's adder flags
+       an overflow on a healthy link.
+     - high
+     - Every ``W_p`` is cleared in INIT and left alone by a swap, a freeze
+       and the clip hold. It saturates at ``W_CAP`` (reset W = 196,608, a
+       little above its 400,000-symbol value), which sets the step's floor
+       in a long TRACK, and reaching the cap is no overflow. An update also
+       waits for its error average to have taken 2^LEAK samples since INIT,
+       because a filling average reads far low and its increments would
+       outweigh everything after them.
+     - ``step_rule`` (cold start, a sigma change at a phase boundary, a
+       retrain that clears W, W at its cap), ``model_steprule``,
+       ``top_bad_set_retrain`` and ``top_thp_bad_set_retrain`` at reset
+       values
+   * - 38
+     - A slave whose PAM2 eye is open at EQUALIZE entry takes its first
+       loop beat while only the main tap adapts for the gain, so the
+       first-precursor hold takes INIT's zero and keeps the eye shut.
+     - high
+     - In the gain gears the timing loop sees every eye closed, so its open
+       count and lock count stay 0 and the hold waits for a whole settling
+       count after them. The reset has no gain gear. The float twin showed
+       that a main-tap-only gear leaves the long cable's main tap near
+       0.13, below both the 0.23 to 0.27 it needs and the old INIT value,
+       while an INIT value of 0.25 opens every cable's PAM2 eye, because a
+       gain above the need does no harm to PAM2 decisions.
+     - ``timing_gain_400``, ``timing_gain_200``, ``ffe_gain_400``,
+       ``adapt_gain_400``; ``make startup-acceptance`` for the long cable at
+       400 MBd
+   * - 39
+     - Whole-bit logarithms swing the step by up to four times (2 to 4 dB
+       lost), and the scale of the FFE-filtered error differs by four or
+       more between cables, so one offset fits one cable only.
+     - medium
+     - Both logarithms keep two fraction bits (leading one and the two bits
+       below it), the regressor is scaled by 8, 7, 6 or 5 eighths for the
+       quarter bit, and in EQUALIZE and TRACK the error power is taken less
+       twice the logarithm of the FFE main tap.
+     - ``step_scaled_dfe``, ``step_scaled_thp``; ``make
+       startup-acceptance``, the quarter-bit twin within 1 dB of the exact
+       twin on every pair but one of the long cable at 400 MBd
+   * - 40
+     - A slave 100 ppm from its partner from reset. Before it locks, its
+       transmit clock runs free, so by EQUALIZE the partner's symbols have
+       slid 13 symbols past the master's sampling, and holding a frequency
+       term across a silent turn turns each ppm of error into 8.4 codes.
+     - medium
+     - Not fixed. The linked testbench now lets the offset accumulate for
+       the whole run, and both ports fail their EQUALIZE check at 100 ppm,
+       the master because the slave's transmit slides and the slave because
+       its own eye never stays open long enough for the settling rule while
+       its phase slides. Swapping the turns would not help the slave, so the
+       slave's start must acquire frequency before the settling rule
+       (known issue).
+     - ``top_link_ppm``, ``top_link_ppm_m100``, ``top_link_ppm_200``,
+       ``top_link_ppm_m100_200`` and their THP twins, all failing (known
+       issues)
