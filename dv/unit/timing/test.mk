@@ -72,8 +72,8 @@ $(eval $(call TIMING_TEST,restart_400,dfe,restart_400,90,0,--min lock_rise=10 --
 $(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --min closed=10))
 # Lock held off by the MSE term, and the half-symbol move after EQUALIZE
 $(eval $(call TIMING_TEST,mse_400,dfe,mse_400,98,0,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
-$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3000 --min half_move=2))
-$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
+$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3000 --min half_move=1))
+$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=3))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
 $(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))

@@ -295,7 +295,7 @@ specification.
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; within 40 decisions of the +20 step the folded error reaches 0.33 level squared, `STATUS.LOCK` falls, and the loop walks on to 65 codes, where the testbench stops (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
-| THP build, a bad set swapped in while tracking, then the retrain, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared) through EXCHANGE | trace exact against the model; the bounds (`DIVERGE` within 20,000 beats of the swap, TRACK again within 400,000) not yet measured at the new reset | `make test` (`top_thp_bad_set_retrain`) |
+| THP build, a bad set swapped in while tracking, then the retrain, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared) through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000); MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | lock never read once the offset is on, `DIVERGE` and TRACK left for IDLE 4,194 beats after the offset began (the MSE count at the THP reset threshold of 0.297); MSE 0.41 to 0.43 level squared, printed; trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
