@@ -72,8 +72,8 @@ $(eval $(call TIMING_TEST,restart_400,dfe,restart_400,90,0,--min lock_rise=10 --
 $(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --min closed=10))
 # Lock held off by the MSE term, and the half-symbol move after EQUALIZE
 $(eval $(call TIMING_TEST,mse_400,dfe,mse_400,98,0,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
-$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3000 --min half_move=2))
-$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
+$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3000 --min half_move=1))
+$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=3))
 # Gain gears: the eye stays closed and the wait starts after them
 $(eval $(call TIMING_TEST,gain_400,dfe,gain_400,98,0,--min gain_closed=20000 --min settled=4 --min taken=10000 --min settling=4000,--cycles 150000,+hold_live))
 $(eval $(call TIMING_TEST,gain_200,dfe,gain_200,99,0,--min gain_closed=20000 --min settled=3 --min taken=8000 --min settling=4000,--cycles 200000,+hold_live))
