@@ -26,7 +26,7 @@
     if (index == 'h005) return KIND_CMD;
     if (index == 'h008) return KIND_W1C;
     if (index inside {['h020 : 'h023]}) return KIND_WC;
-    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h054, 'h058})
+    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h054, 'h055, 'h058})
       return KIND_RW;
     if (index inside {['h060 : 'h07D], ['h080 : 'h082]}) return KIND_RW;
     return KIND_NONE;
@@ -43,7 +43,7 @@
       'h040, 'h041, 'h042, 'h046, 'h04C, 'h054: return 32'hFFFFF;
       'h04B: return 32'h070F_FFFF;
       'h043: return 32'h1F;
-      'h044, 'h045: return 32'hFFFFFF;
+      'h044, 'h045, 'h055: return 32'hFFFFFF;
       'h047: return 32'hF;
       'h048: return {2'b11, 12'd0, 18'h3FFFF};
       'h049: return 32'h3FFFF;
@@ -112,7 +112,8 @@
       'h04C: return `SEC_GEAR_LEN_2_RESET;
       'h043: return `SEC_CANCEL_CHECK_RESET;
       'h044: return `SEC_MSE_EQ_RESET;
-      'h045: return `SEC_MSE_DIV_RESET;
+      'h045: return (THP != 0) ? `SEC_MSE_DIV_THP_RESET : `SEC_MSE_DIV_RESET;
+      'h055: return (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
       'h046: return `SEC_DIV_COUNT_RESET;
       'h047: return `SEC_MSE_CFG_RESET;
       'h048: return 32'hC000_0000;
