@@ -144,3 +144,43 @@ def read_coefficients(path, build=None):
         address, data = (int(w, 16) for w in line.split())
         bank.write(address & ((1 << sec("WIN_OFS_W")) - 1), data, 0x7)
     return {name: bank.values[name] for name in ("echo", "next", "fext", "ffe", "dfe")}
+
+
+def propagation_report(count=16000, seed=11):
+    """Each cable's frozen MMSE set with its own decisions fed back and with the
+    symbols sent fed back, in the bit-accurate model and the float twin."""
+    from .cable import CABLES, RATES, generate, simulate
+    from .coef import CoefficientSet
+    from .float_model import FloatDatapath, FloatSet, snr_db
+    from .sec_model import Datapath, Segment, level
+
+    build = Build()
+    print(f"frozen MMSE sets, {count} symbols; SNR in dB, then decisions that miss the far end")
+    for spec in CABLES:
+        for rate in RATES:
+            model = generate(spec.name, rate)
+            solution = solve(model)
+            codes = coefficient_codes(solution)
+            rng = np.random.default_rng(seed)
+            far = rng.integers(0, 16, (count, PAIRS))
+            txsym = rng.integers(0, 16, (count, PAIRS))
+            x = simulate(model, level(far), level(txsym))
+            start, delay = build.flush, solution.delay
+            sent = far[start - delay:count - build.ffe_pre - delay]
+            exact = Datapath().run(Segment.plain(x, txsym, CoefficientSet(codes)))
+            twin = FloatDatapath(build)
+            own = twin.run(x, txsym, FloatSet.from_codes(codes))
+            feedback = np.zeros((count - build.ffe_pre, PAIRS))
+            feedback[delay:] = level(far[:count - build.ffe_pre - delay])
+            fed = twin.run(x, txsym, FloatSet.from_codes(codes), forced=feedback)
+            print(f"{spec.name} {rate}: predicted {solution.snr_db:.2f} "
+                  f"(pairs {' '.join(f'{s:.2f}' for s in solution.pair_snr_db)}); "
+                  f"model {snr_db(exact.slicer.error[start:] / 256.0):.2f}, "
+                  f"{int(np.sum(exact.index[start:] != sent))} of {sent.size}; "
+                  f"twin {int(np.sum(own.index[start:] != sent))}; "
+                  f"twin fed the symbols sent {snr_db(fed.z[start:] - level(sent)):.2f}, "
+                  f"{int(np.sum(fed.index[start:] != sent))}")
+
+
+if __name__ == "__main__":
+    propagation_report()

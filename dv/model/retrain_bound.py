@@ -1,0 +1,83 @@
+"""Twin bounds on the MSE monitor after the top-level retrains: python3 -m dv.model.retrain_bound."""
+
+import argparse
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+from .params import PAIRS, sec
+from .regs import MSE_LEAK_RESET, STEP_TABLE_RESET
+from . import selftest_startup as startup
+
+SEEDS = (5, 6, 7)
+
+# The model may stand this far from the twin (model_startup)
+MARGIN_DB = startup.TWIN_SNR_SPAN_DB
+
+# The rate-change tests train with 4,096-beat phases, gears of a quarter
+# phase, the FFE at shift 24 in TRACK and open checks, and read the monitor
+# 1,000 beats into TRACK. The bad-set retrain runs at reset values and reads
+# it 8,192 beats into TRACK (twice DIV_COUNT).
+SHORT_PHASE = 4096
+SHORT_READ = 1000
+RESET_READ = 2 * 0x1000
+
+
+def short_settings():
+    steps = {name: tuple(tuple(row) for row in rows) for name, rows in STEP_TABLE_RESET.items()}
+    steps["ffe"] = (steps["ffe"][0], steps["ffe"][1], (24,) * 8)
+    return startup.reset_settings().with_values(
+        cancel_len=SHORT_PHASE, equalize_len=SHORT_PHASE, gear_len=(SHORT_PHASE // 4,) * 3, steps=steps,
+        cancel_check=0, mse_eq=0xFFFFFF, mse_div=0xFFFFFF)
+
+
+def monitor(error, first, last):
+    """The MSE monitor's leaky average from its first update to decision last."""
+    average = np.zeros(PAIRS)
+    for n in range(first, last):
+        average += (error[n] ** 2 - average) / (1 << MSE_LEAK_RESET)
+    return average
+
+
+def retrain_mse(rate, settings, read_after, seed):
+    build = startup.SMALL
+    init = sec("INIT_BEATS") + build.flush
+    symbols = init + 2 * settings.cancel_len + settings.equalize_len + read_after + 64
+    model, x, txsym, starts, sent, beats = startup.prepare("mid", rate, build, symbols, True, settings, seed)
+    entries = [startup.INIT_ENTRY] if rate == 400 else [startup.INIT_ENTRY, startup.RATE_RESTART]
+    states, gears = startup.schedule_from_lengths(build, settings, beats, True, startup.INIT_ENTRY)
+    _, error, _, _ = startup.run_twin(build, model, x, txsym, beats, startup.schedule_function(states, gears),
+                                      settings, entries, True)
+    track = startup.track_symbol(states, beats)
+    return monitor(error, starts["equalize"], track + read_after)
+
+
+CASES = {
+    "rate change, 400 MBd": (400, "short", SHORT_READ),
+    "rate change, 200 MBd": (200, "short", SHORT_READ),
+    "bad-set retrain, 400 MBd": (400, "reset", RESET_READ),
+}
+
+
+def job(name, seed):
+    rate, kind, read_after = CASES[name]
+    settings = short_settings() if kind == "short" else startup.reset_settings()
+    return retrain_mse(rate, settings, read_after, seed)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=3)
+    args = parser.parse_args(argv)
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {(name, seed): pool.submit(job, name, seed) for name in CASES for seed in SEEDS}
+        results = {key: future.result() for key, future in futures.items()}
+    for name in CASES:
+        values = np.array([results[(name, seed)] for seed in SEEDS])
+        bound = values.max() * 10 ** (MARGIN_DB / 10)
+        print(f"{name}: twin MSE {values.min():.4f} to {values.max():.4f} level squared over seeds "
+              f"{SEEDS[0]} to {SEEDS[-1]}, bound {bound:.4f}")
+
+
+if __name__ == "__main__":
+    main()
