@@ -445,10 +445,25 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   sampling margin that the link cable model spans, so the testbench stops
   in CANCEL. How a slave's start-up absorbs a frequency offset before
   EQUALIZE is not yet specified.
-- From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
-  lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
-  TRACK after 4,174 beats (`top_track_long_400`). No long-cable run shows
-  yet that a healthy long cable never reaches `LOCK_LIMIT`.
+- From the loaded long-cable set at 400 MBd and 100 ppm the DFE build's
+  slave does not lock and its MSE climbs to 1.1 to 1.3 level squared, so the
+  MSE count ends TRACK after 4,174 beats (`top_track_long_400`). The figures
+  point to PAM16 error propagation through the DFE at that cable's SNR
+  (`python3 -m dv.model.mmse`, 16,000 symbols). The cable's MMSE set
+  predicts 26.34 dB on its worst pair (27.10, 27.17, 26.34 and 26.47 dB).
+  Frozen, at its own phase and with no offset, it measures 25.30 dB in the
+  bit-accurate model with 10,382 of 61,920 decisions wrong (16.8 %), and
+  the float twin gets 9,774 wrong. Fed
+  the symbols that were sent instead of its own decisions, the twin gets
+  only 903 wrong (1.5 %, 26.7 dB), which is what PAM16 makes at that SNR. So
+  one decision in six is wrong before anything adapts, and the equalizers
+  and the timing detector, both driven by decisions, work from them. The
+  start-up from reset shows the same (`model_startup`). The long cable at
+  200 MBd predicts 31.68 dB and makes no error in the same runs. Even with
+  correct feedback the line would miss a 1 % limit, so no set of this
+  structure holds it. The test has not been rerun with the loop or the
+  adaptation held, to split their shares of the climb. No long-cable run
+  shows yet that a healthy long cable never reaches `LOCK_LIMIT`.
 - FEXT on the rebuilt partner sequence is checked at the top on the mid
   cable only (`top_thp_fext_track`). On the long cable at 400 MBd the THP
   start-up reaches TRACK with the equalizers settled on wrong decisions, as
