@@ -261,8 +261,9 @@ Top-level tests
        slave, the partner following the timeline, checked against the model
      - in place
    * - top_startup_mid_400, model_startup
-     - start-up from reset on the mid cable at reduced size checked against
-       the model; the six start-ups (three cables, both rates) of the model
+     - slave start-up from reset values on the mid cable at reduced size
+       checked against the model, locked in TRACK with at most 1 % symbol
+       errors over the last 8,000 decisions; the six start-ups (three cables, both rates) of the model
        and its twin over 400,000 symbols with cancellation 45 dB below raw
        echo and SNR within 0.5 dB of the twin
      - in place; model_startup failing on the long cable at 400 MBd (known
@@ -291,7 +292,8 @@ Top-level tests
      - a bad set swapped in raises divergence and retrains; a rate change
        forces a retrain after the running wavefront, with the stream stopped
        and running, and every ``MSE_p`` after the retrain stays below the
-       ``MSE_EQ_THRESH`` that passed EQUALIZE
+       float twin's value on the same schedule plus 0.5 dB
+       (``python3 -m dv.model.retrain_bound``)
      - in place
    * - top_thp_frozen_{short,mid,long}_{400,200},
        top_thp_impulse_400, top_thp_impulse_200

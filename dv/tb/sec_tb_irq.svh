@@ -602,6 +602,19 @@ task automatic training_reset_values();
   mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
 endtask
 
+// Upper bounds on the MSE monitor after a retrain, in level squared, from
+// the float twin on the same schedule (python3 -m dv.model.retrain_bound):
+// the worst pair over three seeds with the 0.5 dB the model may stand from
+// the twin on top. The twin has no clipping, so it sits at or above the
+// design. After the short rate-change retrains the monitor still holds the
+// wide PAM2 errors of an EQUALIZE that never opens its eye (twin 7.80 to
+// 9.28 at 400 MBd and 4.22 to 6.32 at 200 MBd, 1,000 beats into TRACK). The
+// bad-set retrain at reset values reads 0.043 to 0.057 in the twin, 8,192
+// beats into TRACK.
+localparam real RETRAIN_MSE_SHORT_400 = 10.42;
+localparam real RETRAIN_MSE_SHORT_200 = 7.09;
+localparam real RETRAIN_MSE_RESET = 0.0634;
+
 // A good set in TRACK, then a bad one swapped in. The first start-up is
 // short and only brings the line to TRACK for the good set. Before the good
 // set is checked every start-up register goes back to reset, so the MSE
@@ -674,10 +687,13 @@ task automatic test_bad_set_retrain(string name);
   states_expect(order, first_visit, "bad set");
   if (retrain_cycles.size() != 1)
     fail($sformatf("retrain_req high in %0d cycles, expected 1", retrain_cycles.size()));
-  for (int p = 0; p < PAIRS; p++) begin
-    mm_read(`SEC_REG_MSE0 + p, status);
-    $display("after the retrain: MSE_%0d %0.4f", p, real'(status) / 65536.0);
-  end
+  // The THP build's figures are printed only, as no twin of its start-up runs at this size
+  if (THP == 0) retrain_mse_check("after the retrain", RETRAIN_MSE_RESET);
+  else
+    for (int p = 0; p < PAIRS; p++) begin
+      mm_read(`SEC_REG_MSE0 + p, status);
+      $display("after the retrain: MSE_%0d %0.4f", p, real'(status) / 65536.0);
+    end
   test_end(name);
 endtask
 
@@ -702,20 +718,14 @@ task automatic rate_switch(int rate, int gap_cycles);
   if (gap_cycles > 0) stream_start();
 endtask
 
-// The MSE of every pair after a retrain, read over MM so the model compares
-// it. The retrain reached TRACK through EQUALIZE, so each pair must stay
-// below the MSE_EQ_THRESH that passed it. The 4096-beat phases at the steps
-// above leave 2 to 5 level squared, well above the reset threshold, which is
-// why the short training raises it.
-task automatic retrain_mse_check(string what);
-  logic [31:0] mse, threshold;
-  mm_read(`SEC_REG_MSE_EQ, threshold);
+// The MSE of every pair after a retrain, read over MM so the model compares it
+task automatic retrain_mse_check(string what, real bound);
+  logic [31:0] mse;
   for (int p = 0; p < PAIRS; p++) begin
     mm_read(`SEC_REG_MSE0 + p, mse);
-    $display("%s: MSE_%0d %0.4f", what, p, real'(mse) / 65536.0);
-    if (mse >= threshold)
-      fail($sformatf("%s: MSE_%0d %0.4f not below MSE_EQ_THRESH %0.4f", what, p, real'(mse) / 65536.0,
-                     real'(threshold) / 65536.0));
+    $display("%s: MSE_%0d %0.4f (bound %0.4f)", what, p, real'(mse) / 65536.0, bound);
+    if (real'(mse) / 65536.0 > bound)
+      fail($sformatf("%s: MSE_%0d %0.4f above %0.4f", what, p, real'(mse) / 65536.0, bound));
   end
 endtask
 
@@ -758,7 +768,7 @@ task automatic test_rate_change_retrain(string name, int gap_cycles);
   if (retrain_cycles.size() != 1) fail($sformatf("retrain_req in %0d cycles, expected 1", retrain_cycles.size()));
   wait_state(`SEC_ST_TRACK, 2 * STARTUP_BEATS);
   wait_beats(1000);
-  retrain_mse_check("after the retrain at 200 MBd");
+  retrain_mse_check("after the retrain at 200 MBd", RETRAIN_MSE_SHORT_200);
 
   // Back to 400 MBd
   rate_switch(400, gap_cycles);
@@ -766,7 +776,7 @@ task automatic test_rate_change_retrain(string name, int gap_cycles);
   if (retrain_cycles.size() != 2) fail($sformatf("retrain_req in %0d cycles, expected 2", retrain_cycles.size()));
   wait_state(`SEC_ST_TRACK, 2 * STARTUP_BEATS);
   wait_beats(1000);
-  retrain_mse_check("after the retrain at 400 MBd");
+  retrain_mse_check("after the retrain at 400 MBd", RETRAIN_MSE_SHORT_400);
   order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK,
             `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK};
   states_expect(order, first_visit, "rate changes");

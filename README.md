@@ -288,7 +288,8 @@ specification.
 | Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,250 of 1,250 lines, 692 of 694 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 903 of 916, THP 928 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
-| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain (bound 0.0634, the float twin's 0.043 to 0.057 at the same point plus 0.5 dB) and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 7.09 level squared at 200 MBd and 10.42 at 400 MBd, twin 4.22 to 6.32 and 7.80 to 9.28), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after +20 the loop settles 43.8 codes away with 6,690 of 8,192 decisions wrong (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
 | THP build, a bad set swapped in while tracking with `MSE_DIV_THRESH` at 0.125 level squared, then the retrain at reset values through EXCHANGE | `irq` with `DIVERGE` 4,541 beats after the swap (bound 20,000), TRACK again 193,219 beats after it (bound 400,000); MSE 0.045 to 0.053 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
@@ -469,10 +470,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   start-up reaches TRACK with the equalizers settled on wrong decisions, as
   in the model's own long-cable start-up, so `top_thp_fext_track_long` fails
   its symbol-error check although its trace matches the model.
-- The rate-change tests bound the MSE after their retrain only by
-  `MSE_EQ_THRESH`, which their short training sets to its largest value, so
-  the bound rules out no more than a saturated MSE. The model's exact
-  comparison checks every decision.
 - The management port's stall bound (an answer within 10 cycles while one
   is owed), the SLAVEERROR of writes taken under `reset_req` and the rule
   that a write is answered no earlier than its last beat acts are proved to
@@ -526,13 +523,18 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `top_thp_bad_set_retrain` in TRACK at the reset threshold, which never
   ended TRACK). Software must lower the threshold, as that test now does
   (0.125).
-- `top_startup_mid_400` checks no bound on its TRACK decisions. Its slave
-  reaches TRACK with every phase at its length and the trace equal to the
-  model, but 5,621 of the last 8,000 decisions are wrong (MSE 0.64 to 0.68
-  level squared, SNR 21.0 to 21.3 dB, 5,638 before the settling rule), so
-  the 1 % bound of the linked tests is not met and is not applied. The
-  cause has not been found, while the linked slave of `top_link` on the
-  same cable and rate makes no wrong decision.
+- `top_startup_mid_400` ran its slave start-up with phases of 8,192 beats
+  and checked no bound on its TRACK decisions. It reached TRACK with 5,621
+  of the last 8,000 decisions wrong (MSE 0.64 to 0.68 level squared, no
+  lock), wrong at the far end's own delay on every pair, so not a cursor
+  offset. The far end follows the partner's timeline as the linked master
+  does (PAM16 in our QUIET, silent in our CANCEL, PAM2 in EQUALIZE, PAM16
+  in TRACK, on our clock), but the short phases end EQUALIZE in gear 2, the
+  eye never opens, and the slave holds its phase at 0 through EQUALIZE and
+  moves 12 codes early in TRACK. The test now runs every start-up register
+  at its reset value, as the linked ports do, checks lock in TRACK and
+  allows 1 % symbol errors over the last 8,000 decisions. That version has
+  compiled but has not yet been run.
 - The THP build's whole-block synthesis has not finished. Two runs were
   killed when the machine ran out of memory, and a third was stopped after
   100 minutes, still in ABC, to free memory for the tests beside a layout.
