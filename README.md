@@ -241,7 +241,7 @@ specification.
 | Sample-to-decision latency with snapshots and diagnostics backpressure beside the MM bursts, both rates | 12 cycles + 8 symbols | `make test` (`top_impulse_diag_400`, `top_impulse_diag_200`) |
 | THP build latency with skew and MM bursts, both rates, and with snapshots under diagnostics backpressure beside them | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`, `top_thp_impulse_diag_400`, `top_thp_impulse_diag_200`) |
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
-| Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
+| Start-up from reset values as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd, only the alignment written: `train_state`, `phase_code`, decisions and soft values | exact against the model, lock in TRACK, at most 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.058 level squared | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`, `top_link_long_200`, `top_link_early`, `top_link_early_200`) |
@@ -523,18 +523,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `top_thp_bad_set_retrain` in TRACK at the reset threshold, which never
   ended TRACK). Software must lower the threshold, as that test now does
   (0.125).
-- `top_startup_mid_400` ran its slave start-up with phases of 8,192 beats
-  and checked no bound on its TRACK decisions. It reached TRACK with 5,621
-  of the last 8,000 decisions wrong (MSE 0.64 to 0.68 level squared, no
-  lock), wrong at the far end's own delay on every pair, so not a cursor
-  offset. The far end follows the partner's timeline as the linked master
-  does (PAM16 in our QUIET, silent in our CANCEL, PAM2 in EQUALIZE, PAM16
-  in TRACK, on our clock), but the short phases end EQUALIZE in gear 2, the
-  eye never opens, and the slave holds its phase at 0 through EQUALIZE and
-  moves 12 codes early in TRACK. The test now runs every start-up register
-  at its reset value, as the linked ports do, checks lock in TRACK and
-  allows 1 % symbol errors over the last 8,000 decisions. That version has
-  compiled but has not yet been run.
 - The THP build's whole-block synthesis has not finished. Two runs were
   killed when the machine ran out of memory, and a third was stopped after
   100 minutes, still in ABC, to free memory for the tests beside a layout.
