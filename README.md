@@ -249,7 +249,7 @@ specification.
 | Sample-to-decision latency with snapshots and diagnostics backpressure beside the MM bursts, both rates | 12 cycles + 8 symbols | `make test` (`top_impulse_diag_400`, `top_impulse_diag_200`) |
 | THP build latency with skew and MM bursts, both rates, and with snapshots under diagnostics backpressure beside them | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`, `top_thp_impulse_diag_400`, `top_thp_impulse_diag_200`) |
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
-| Start-up from reset as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd: `train_state`, `phase_code`, decisions and soft values | exact against the model | `make test` (`top_startup_mid_400`) |
+| Start-up from reset values as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd, only the alignment written: `train_state`, `phase_code`, decisions and soft values | exact against the model, lock in TRACK, at most 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.058 level squared | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`, `top_link_long_200`, `top_link_early`, `top_link_early_200`) |
@@ -296,7 +296,8 @@ specification.
 | Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,250 of 1,250 lines, 692 of 694 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 903 of 916, THP 928 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
-| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain (bound 0.0634, the float twin's 0.043 to 0.057 at the same point plus 0.5 dB) and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 7.09 level squared at 200 MBd and 10.42 at 400 MBd, twin 4.22 to 6.32 and 7.80 to 9.28), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; within 40 decisions of the +20 step the folded error reaches 0.33 level squared, `STATUS.LOCK` falls, and the loop walks on to 65 codes, where the testbench stops (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
 | THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
@@ -480,19 +481,30 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   without the offset), so both ports fail the EQUALIZE check in cycle
   180,516 and restart. `top_link_thp_ppm` fails the same way (master 99.1,
   170.9, 256.0 and 102.8, slave 26.6, 24.9, 26.4 and 26.8).
-- From the loaded long-cable set at 400 MBd and 100 ppm a slave does not
-  lock and its MSE climbs to 1.1 to 1.3 level squared, so the MSE count ends
-  TRACK after 4,174 beats (`top_track_long_400`). In the THP build the
-  same run passes (`top_thp_track_long_400`).
+- From the loaded long-cable set at 400 MBd and 100 ppm the DFE build's
+  slave does not lock and its MSE climbs to 1.1 to 1.3 level squared, so the
+  MSE count ends TRACK after 4,174 beats (`top_track_long_400`). The figures
+  point to PAM16 error propagation through the DFE at that cable's SNR
+  (`python3 -m dv.model.mmse`, 16,000 symbols). The cable's MMSE set
+  predicts 26.34 dB on its worst pair (27.10, 27.17, 26.34 and 26.47 dB).
+  Frozen, at its own phase and with no offset, it measures 25.30 dB in the
+  bit-accurate model with 10,382 of 61,920 decisions wrong (16.8 %), and
+  the float twin gets 9,774 wrong. Fed
+  the symbols that were sent instead of its own decisions, the twin gets
+  only 903 wrong (1.5 %, 26.7 dB), which is what PAM16 makes at that SNR. So
+  one decision in six is wrong before anything adapts, and the equalizers
+  and the timing detector, both driven by decisions, work from them. The
+  start-up from reset shows the same (`model_startup`). The long cable at
+  200 MBd predicts 31.68 dB and makes no error in the same runs. Even with
+  correct feedback the line would miss a 1 % limit, so no set of this
+  structure holds it. The test has not been rerun with the loop or the
+  adaptation held, to split their shares of the climb. No long-cable run
+  shows yet that a healthy long cable never reaches `LOCK_LIMIT`.
 - FEXT on the rebuilt partner sequence is checked at the top on the mid
   cable only (`top_thp_fext_track`). On the long cable at 400 MBd the THP
   start-up reaches TRACK with the equalizers settled on wrong decisions, as
   in the model's own long-cable start-up, so `top_thp_fext_track_long` fails
   its symbol-error check although its trace matches the model.
-- The rate-change tests bound the MSE after their retrain only by
-  `MSE_EQ_THRESH`, which their short training sets to its largest value, so
-  the bound rules out no more than a saturated MSE. The model's exact
-  comparison checks every decision.
 - The management port's stall bound (an answer within 10 cycles while one
   is owed), the SLAVEERROR of writes taken under `reset_req` and the rule
   that a write is answered no earlier than its last beat acts are proved to
@@ -543,13 +555,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   MSE count would end TRACK. A detector weighted with the rebuilt partner
   symbol in place of u fails the step the same way, so the detector is not
   the cause. The DFE build passes the same steps (`top_track_phase_step`).
-- `top_startup_mid_400` checks no bound on its TRACK decisions. Its slave
-  reaches TRACK with every phase at its length and the trace equal to the
-  model, but 5,621 of the last 8,000 decisions are wrong (MSE 0.64 to 0.68
-  level squared, SNR 21.0 to 21.3 dB, 5,638 before the settling rule), so
-  the 1 % bound of the linked tests is not met and is not applied. The
-  cause has not been found, while the linked slave of `top_link` on the
-  same cable and rate makes no wrong decision.
 - The THP build's whole-block synthesis has not finished. Two runs were
   killed when the machine ran out of memory, and a third was stopped after
   100 minutes, still in ABC, to free memory for the tests beside a layout.
