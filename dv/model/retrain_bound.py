@@ -8,6 +8,8 @@ import numpy as np
 from .params import PAIRS, sec
 from .regs import MSE_LEAK_RESET, STEP_TABLE_RESET
 from . import selftest_startup as startup
+from .float_model import StepRule
+from .rule_values import RULE_OFFSET, RULE_W_CAP
 
 SEEDS = (5, 6, 7)
 
@@ -46,8 +48,10 @@ def retrain_mse(rate, settings, read_after, seed):
     model, x, txsym, starts, sent, beats = startup.prepare("mid", rate, build, symbols, True, settings, seed)
     entries = [startup.INIT_ENTRY] if rate == 400 else [startup.INIT_ENTRY, startup.RATE_RESTART]
     states, gears = startup.schedule_from_lengths(build, settings, beats, True, startup.INIT_ENTRY)
-    _, error, _, _ = startup.run_twin(build, model, x, txsym, beats, startup.schedule_function(states, gears),
-                                      settings, entries, True)
+    # The reset STEP_RULE runs the quarter-bit step rule, and the tests leave it there
+    rule = StepRule(geared=True, offset=RULE_OFFSET, w_cap=RULE_W_CAP)
+    error = startup.run_twin(build, model, x, txsym, beats, startup.schedule_function(states, gears),
+                             settings, entries, True, rule=rule).error
     track = startup.track_symbol(states, beats)
     return monitor(error, starts["equalize"], track + read_after)
 

@@ -607,13 +607,13 @@ endtask
 // the worst pair over three seeds with the 0.5 dB the model may stand from
 // the twin on top. The twin has no clipping, so it sits at or above the
 // design. After the short rate-change retrains the monitor still holds the
-// wide PAM2 errors of an EQUALIZE that never opens its eye (twin 7.80 to
-// 9.28 at 400 MBd and 4.22 to 6.32 at 200 MBd, 1,000 beats into TRACK). The
-// bad-set retrain at reset values reads 0.043 to 0.057 in the twin, 8,192
+// wide PAM2 errors of an EQUALIZE that never opens its eye (twin 10.91 to
+// 13.24 at 400 MBd and 6.24 to 9.14 at 200 MBd, 1,000 beats into TRACK). The
+// bad-set retrain at reset values reads 0.039 to 0.052 in the twin, 8,192
 // beats into TRACK.
-localparam real RETRAIN_MSE_SHORT_400 = 10.42;
-localparam real RETRAIN_MSE_SHORT_200 = 7.09;
-localparam real RETRAIN_MSE_RESET = 0.0634;
+localparam real RETRAIN_MSE_SHORT_400 = 14.86;
+localparam real RETRAIN_MSE_SHORT_200 = 10.26;
+localparam real RETRAIN_MSE_RESET = 0.0583;
 
 // A good set in TRACK, then a bad one swapped in. The first start-up is
 // short and only brings the line to TRACK for the good set. Before the good
