@@ -89,15 +89,22 @@ fix. The units, each with its own unit tests:
   a dither from a 20-bit LFSR per updater so that its expectation is exact, the canceller error filtered by a rounded 8-bit
   copy of the FFE taps (at the shift of `FILT_CFG`) in reversed time order,
   freezes on `CTRL.FREEZE`, swaps, `reset_req` and clip bursts, the
-  first-precursor hold and the INIT writes (FFE main tap from `FFE_INIT`);
-  in the gain gears at the start of EQUALIZE (`GEAR_LEN_1.GAIN_GEARS`, reset
-  1) only the FFE main tap adapts, and the DFE, training feedback filter and
-  FEXT wait
+  first-precursor hold and the INIT writes (FFE main tap from `FFE_INIT`,
+  reset 0.25, above what every cable needs); the echo and NEXT steps of each
+  victim pair follow the weighted least-squares rate in powers of two with
+  quarter-bit logarithms (`STEP_RULE`, on at reset): the error power from
+  the pair's residual average in CANCEL and from its MSE less the FFE main
+  tap's gain afterwards, a weight accumulator cleared at INIT and capped at
+  `W_CAP`, and the step table entry as the coarsest step; in optional gain
+  gears at the start of EQUALIZE (`GEAR_LEN_1.GAIN_GEARS`, reset 0) only the
+  FFE main tap adapts, and the DFE, training feedback filter and FEXT wait
 - the start-up sequencer (IDLE, INIT, CANCEL, QUIET, EQUALIZE, TRACK in the
   role order, and EXCHANGE before TRACK in the THP build, entered only when
   both ends have armed their precoder swap), eight gears per phase each twice
   as long as the one before, per-pair MSE, SNR and cancellation monitors with
-  8 fraction bits below the sample, checks, divergence and retrain
+  8 fraction bits below the sample, checks, divergence (`MSE_DIV_THRESH`
+  at reset 1 level squared in the DFE build and 0.297 in the THP build,
+  whose folded error of a wrong set stays near 1/3) and retrain
 - the timing loop with lock detection, driving `phase_code` in slave mode,
   which in EQUALIZE takes a decision only while the eye is open and counts
   every eye of the gain gears as closed; with the
