@@ -261,7 +261,7 @@ specification.
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`, `top_link_long_200`, `top_link_early`, `top_link_early_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`) |
-| Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 180,745, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 8 of 8,192 master and 15 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model, 25 minutes with the build | `make test-top_link_mid_400_full` |
+| Two linked ports from the reset values in force before the step rule, the `FFE_INIT` of 0.25 and the `CANCEL_LEN` of 98,304 were adopted, at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 180,745, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 8 of 8,192 master and 15 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model, 25 minutes with the build | `make test-top_link_mid_400_full` |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
 | The same with the live first-precursor hold, which keeps the phase in EQUALIZE until the eye has been open for 4,096 decisions in a row | lock after 12,459 symbols at 400 MBd, 11,311 at 200 MBd (bound 16,096) | `make test` (`timing_settle_400`, `timing_settle_200`) |
@@ -289,8 +289,8 @@ specification.
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle, printed with no bound (the test checks the order of the answers) | `make test` (`csr_mixed`) |
 | Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / twin) | short 46.8 to 48.4 / 47.1 to 48.1 dB at 400 MBd and 46.6 to 47.9 / 47.2 to 47.6 at 200; mid 49.4 to 51.2 / 51.1 to 51.9 and 49.6 to 50.3 / 50.2 to 51.3; long 200 MBd 51.5 to 53.0 / 52.0 to 53.3; long 400 MBd fails (target 45 dB) | `make test` (`model_startup`, failing on long 400 MBd) |
 | The same start-ups: slicer SNR (model / twin / MMSE bound) | short 36.5 to 37.3 / 36.6 to 37.4 / 37.3 to 38.2 dB; mid 32.8 to 35.2 / 32.8 to 35.2 / 33.8 to 36.0 dB; long 200 MBd 30.8 to 31.7 / 30.9 to 31.7 / 31.7 to 32.5 dB, no symbol errors in the last 4,000 decisions; long 400 MBd 0.46 to 0.94 of the decisions wrong in the model and the twin | `make test` (`model_startup`, failing on long 400 MBd) |
-| Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair (model / twin / least-squares bound) | short 40.2 to 41.1 / 40.6 to 41.9 / 49.6 to 50.4 dB at 400 MBd and 39.5 to 40.5 / 40.6 to 41.6 / 49.3 to 50.0 at 200; mid 42.4 to 43.9 / 44.0 to 45.2 / 53.8 to 54.5 and 42.3 to 43.3 / 43.2 to 44.2 / 52.7 to 53.5; long 200 MBd 43.9 to 45.5 / 44.9 to 45.7 / 55.1 to 55.9; long 400 MBd 24.4 to 26.2 with the eye never opened (target 45 dB) | `make startup-acceptance` (failing) |
-| The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 36.1 to 37.0 / 36.1 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 32.5 to 34.8 / 32.6 to 35.0 / 33.7 to 36.0 dB, 1 to 33 errors; long 200 MBd 30.6 to 31.3 / 30.6 to 31.4 / 31.7 to 32.4 dB, 219 to 694 errors; every case in TRACK at symbol 180,744 | `make startup-acceptance` (failing) |
+| Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.4 to 41.6 / 41.5 to 42.8 / 41.2 to 42.4 / 47.0 to 47.7 dB at 400 MBd and 40.7 to 41.2 / 41.4 to 42.3 / 40.7 to 41.8 / 46.6 to 47.3 at 200; mid 43.6 to 44.8 / 44.0 to 45.8 / 44.3 to 45.4 / 51.2 to 51.9 and 43.4 / 43.5 to 44.4 / 44.0 to 44.6 / 49.9 to 50.5; long 200 MBd 45.1 to 46.2 / 45.5 to 47.0 / 45.2 to 46.7 / 52.5 to 53.3 (passes); long 400 MBd 37.4 to 37.9 / 37.1 to 39.9 / 36.7 to 39.8 / 53.2 to 53.9 with its PAM2 eye open (target 45 dB; the quarter-bit twin within 1 dB of the exact one on every pair) | `make startup-acceptance` (failing) |
+| The same: cancellation at the end of CANCEL and of EQUALIZE (exact-rule twin / weighted bound), the CANCEL check's ratio in the exact-rule twin, slicer SNR (model / quarter-bit twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 34.8 to 36.2 / 44.4 to 45.5 and 35.7 to 37.2 / 44.6 to 45.7 dB, ratio 30.7 to 32.2 dB, SNR 36.1 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 37.4 to 39.5 / 47.9 to 49.7 and 38.7 to 40.8 / 48.1 to 49.9, ratio 33.9 to 35.8, SNR 32.4 to 34.9 / 32.4 to 34.9 / 33.7 to 36.0, 0 to 1 errors; long 200 MBd 38.4 to 39.3 / 50.3 to 51.0 and 40.5 to 41.6 / 50.6 to 51.3, ratio 35.9 to 36.4, SNR 30.4 to 31.2 / 30.5 to 31.2 / 31.7 to 32.4, 11 to 34 errors; long 400 MBd 36.0 to 39.4 / 51.3 to 52.0 and 38.8 to 40.8 / 51.5 to 52.2, ratio 35.1 to 36.8, SNR 23.6 to 23.9 / 23.6 to 24.0 / 26.3 to 27.2, 78,952 to 83,475 errors (about 30 % of TRACK); every case in TRACK at symbol 246,280 | `make startup-acceptance` (failing) |
 | THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair (model / twin / least-squares bound) | short 40.1 to 40.6 / 40.7 to 41.5 / 49.5 to 50.3 dB at 400 MBd and 39.3 to 40.9 / 40.4 to 41.5 / 49.1 to 49.9 at 200; mid 42.3 to 43.5 / 44.0 to 45.6 / 53.7 to 54.4 and 42.4 to 43.2 / 43.1 to 43.8 / 52.6 to 53.4; long 200 MBd 43.9 to 45.3 / 44.5 to 45.2 / 55.0 to 55.8; long 400 MBd 24.1 to 25.6 with the eye never opened (target 45 dB) | `make startup-acceptance-thp` (failing) |
 | The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry | short 36.2 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB at 400 MBd, 0 to 2 errors, and 36.4 to 36.8 / 36.6 to 37.0 / 37.9 to 38.1 at 200, 0 to 3; mid 32.5 to 33.4 / 32.6 to 33.5 / 33.7 to 34.6, 9 to 34, and 34.0 to 34.9 / 34.1 to 34.8 / 35.2 to 36.0, 3 to 6; long 200 MBd 30.5 to 31.4 / 30.7 to 31.5 / 31.7 to 32.4, 90 to 323; every case in TRACK at symbol 188,936 | `make startup-acceptance-thp` (failing) |
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
@@ -303,7 +303,7 @@ specification.
 | Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,250 of 1,250 lines, 692 of 694 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 903 of 916, THP 928 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
-| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 184,688 beats after it (bound 400,000); MSE 0.046 to 0.058 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.038 to 0.043 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
+| A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; within 40 decisions of the +20 step the folded error reaches 0.33 level squared, `STATUS.LOCK` falls, and the loop walks on to 65 codes, where the testbench stops (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
@@ -390,33 +390,33 @@ of it in ABC.
 Each failing test below is listed in `dv/known_failures.txt` and runs in
 `make test` without failing it.
 
-- The full-size start-up misses 45 dB of cancellation on every cable and
-  rate (`make startup-acceptance`, figures under Measured results), after
-  two attempts at the step schedule with the dithered steps and the doubling
-  gears. The model stays 8 to 10 dB under the least-squares bound of the
-  structure, because sign-error LMS from a cold start gains slowly and the
-  filtered error of EQUALIZE and TRACK adapts the cancellers about half as
-  fast as the residual of CANCEL. On the long cable at 400 MBd the
-  PAM2 soft values enter EQUALIZE at 0.62 of their levels with the
-  single-tap `FFE_INIT` of 0.156, so the error sign mostly follows the
-  decision, the first DFE tap runs away negative within about 4,000 beats
-  and the FFE decays, in the model and the twin alike. The reduced-size
-  `model_startup` fails on that case only. A third attempt tried, in the
-  twin and the model, holding the DFE at zero until the FFE opens the eye,
-  smaller or larger FFE steps in the first gears and larger `FFE_INIT`
-  values. The best, `FFE_INIT` 0.25 with `EQUALIZE_LEN` 0x20000, no longer
-  collapses and reaches 48.1 to 48.9 dB of cancellation and an SNR of 24.7
-  to 25.3 dB (twin 24.7 to 25.5 dB) at reduced size, with 17 to 21 % of
-  the decisions wrong, and at full size 34.1 to 35.3 dB with 58 to 64 %
-  wrong. Even the frozen MMSE set of the reduced structure has 9 to 22 % of
-  its PAM16 decisions wrong there (SNR 24.8 to 26.3 dB), because DFE error
-  propagation sets in at that SNR, so the 10 % limit of `model_startup`
-  cannot be met on that case by any set of this structure. Those reset
-  values were not adopted, because they move every start-up by 81,920 beats
-  and do not meet the target either. The full-size figures come from the
-  model alone. The only RTL start-up at full size is the linked mid-cable
-  run at 400 MBd (`top_link_mid_400_full`, below), which reaches TRACK
-  bit-exact against the model but measures no cancellation.
+- The full-size start-up misses 45 dB of cancellation on every case but
+  the long cable at 200 MBd (`make startup-acceptance`, figures under
+  Measured results). The echo and NEXT steps now follow the weighted
+  least-squares rate (`STEP_RULE`), and the reset `FFE_INIT` of 0.25 opens
+  the PAM2 eye of the long cable at 400 MBd, where the old 0.156 let the
+  first DFE tap run away. The model gains 0.3 to 1.2 dB over the step table
+  on the other cases. The float twin that runs the exact rule per update
+  from a cold start reaches only 41.4 to 42.8 dB on the short cable, 43.5 to
+  45.8 on the mid cable and 37.1 to 39.9 on the long cable at 400 MBd, so
+  those misses are the structure's limit and not the rule's. From cold no
+  step removes more than about 1/8,847 of the excess power per symbol, so
+  CANCEL ends at 35 to 39 dB, and afterwards the filtered slicer error,
+  referred to the canceller input, is two to three times the ADC noise, so
+  a TRACK symbol is worth about 0.4 of a CANCEL symbol. The testbench's ADC
+  noise is uniform, on which sign-error LMS loses about 4.8 dB to least
+  squares instead of the 2 dB of a Gaussian error. On the long cable at
+  400 MBd about 30 % of the PAM16 decisions in TRACK are wrong (DFE error
+  propagation, below), and a wrong decision's error still lies within one
+  level, so the rule weights TRACK as if it were clean and TRACK gives back
+  part of what EQUALIZE reached. The bound printed beside each figure counts
+  the cold transient as averaging time and leaves out the loss of sign-error
+  LMS, so it is the looser of the two. The reduced-size `model_startup`
+  still fails on that case only. The THP build's full-size figures under
+  Measured results come from `make startup-acceptance-thp`. The only RTL
+  start-up at full size is the linked mid-cable run at 400 MBd
+  (`top_link_mid_400_full`), which measures no cancellation and was last
+  run with the reset values before these.
 - With the echo set from our own transmit level through 10 dB of front-end
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
@@ -537,7 +537,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - The sec_adapt layout has not been run to the end. Its first run stopped
   in pin placement, because its 4,565 pins need a die perimeter of 438 um,
   which a core utilization of 50 % does not give. `syn/pnr.mk` now places
-  it at 35 %, and that run had not finished. sec_slicer_modulo, whose 2,008
+  it at 35 %. That run synthesized to 35,488 cells and was killed in
+  detailed routing at 11.4 GB when the machine ran out of memory with test
+  builds beside it. The step rule has since changed sec_adapt (the scaled
+  steps of the echo and NEXT groups and four `sec_adapt_step` units), so
+  its layout must run again on the new RTL. sec_slicer_modulo, whose 2,008
   pins stopped its first rerun the same way, is placed at 45 %.
   sec_ffe_pair is laid out at 10 taps, because 12 taps synthesize to 41,295
   cells. The first sec_csr run and the earlier DFE sec_txhist run at 39,925
