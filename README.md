@@ -287,8 +287,8 @@ specification.
 | THP build start-up and 16,000 TRACK beats on the mid cable at 400 MBd, FEXT adapting on the rebuilt partner sequence with 98.5 % of TRACK decisions seeing a wrapped aggressor: trace against the model, and the FEXT residual over the last 8,012 TRACK decisions against its bound from the float twin | exact; -27.7, -27.4, -26.7 and -25.3 dB against bounds of -24.3, -24.6, -23.7 and -22.5 dB | `make test` (`top_thp_fext_track`) |
 | FEXT left by the least-squares set, long cable at 400 MBd (partner tap 1 of 1.44, 49.6 % of symbols wrapped), dB below the FEXT: rebuilt operand from lag 4 with tables on u (bit-accurate / twin), u at every lag, rebuilt operand from lag 4 only | -26.9 / -27.4, -26.4, -0.8 | `make test` (`thp_rebuild_residual`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle, printed with no bound (the test checks the order of the answers) | `make test` (`csr_mixed`) |
-| Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / twin) | short 46.8 to 48.4 / 47.1 to 48.1 dB at 400 MBd and 46.6 to 47.9 / 47.2 to 47.6 at 200; mid 49.4 to 51.2 / 51.1 to 51.9 and 49.6 to 50.3 / 50.2 to 51.3; long 200 MBd 51.5 to 53.0 / 52.0 to 53.3; long 400 MBd fails (target 45 dB) | `make test` (`model_startup`, failing on long 400 MBd) |
-| The same start-ups: slicer SNR (model / twin / MMSE bound) | short 36.5 to 37.3 / 36.6 to 37.4 / 37.3 to 38.2 dB; mid 32.8 to 35.2 / 32.8 to 35.2 / 33.8 to 36.0 dB; long 200 MBd 30.8 to 31.7 / 30.9 to 31.7 / 31.7 to 32.5 dB, no symbol errors in the last 4,000 decisions; long 400 MBd 0.46 to 0.94 of the decisions wrong in the model and the twin | `make test` (`model_startup`, failing on long 400 MBd) |
+| Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / float twin with the step table) | short 47.5 to 48.2 / 46.4 to 48.0 dB at 400 MBd and 47.9 to 48.6 / 46.1 to 47.3 at 200; mid 52.2 to 53.5 / 50.6 to 51.9 and 50.8 to 51.4 / 49.4 to 50.8; long 51.5 to 52.7 / 44.9 to 46.9 at 400 MBd and 53.0 to 53.8 / 50.4 to 52.9 at 200 (target 45 dB) | `make test` (`model_startup`, failing on the long cable's decisions at 400 MBd) |
+| The same start-ups: slicer SNR (model / twin / MMSE bound), symbol errors in the last 4,000 decisions | short 36.5 to 37.3 / 36.5 to 37.3 / 37.3 to 38.2 dB; mid 32.7 to 35.1 / 32.7 to 35.1 / 33.8 to 36.0 dB; long 200 MBd 30.7 to 31.6 / 30.7 to 31.5 / 31.7 to 32.5 dB, none wrong on these; long 400 MBd 24.4 to 25.0 / 24.2 to 24.8 / 26.5 to 27.3 dB with 0.28 to 0.30 of the decisions wrong in the model and 0.27 to 0.34 in the twin (limit 0.1) | `make test` (`model_startup`, failing on the long cable's decisions at 400 MBd) |
 | Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.4 to 41.6 / 41.5 to 42.8 / 41.2 to 42.4 / 47.0 to 47.7 dB at 400 MBd and 40.7 to 41.2 / 41.4 to 42.3 / 40.7 to 41.8 / 46.6 to 47.3 at 200; mid 43.6 to 44.8 / 44.0 to 45.8 / 44.3 to 45.4 / 51.2 to 51.9 and 43.4 / 43.5 to 44.4 / 44.0 to 44.6 / 49.9 to 50.5; long 200 MBd 45.1 to 46.2 / 45.5 to 47.0 / 45.2 to 46.7 / 52.5 to 53.3 (passes); long 400 MBd 37.4 to 37.9 / 37.1 to 39.9 / 36.7 to 39.8 / 53.2 to 53.9 with its PAM2 eye open (target 45 dB; the quarter-bit twin within 1 dB of the exact one on every pair) | `make startup-acceptance` (failing) |
 | The same: cancellation at the end of CANCEL and of EQUALIZE (exact-rule twin / weighted bound), the CANCEL check's ratio in the exact-rule twin, slicer SNR (model / quarter-bit twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 34.8 to 36.2 / 44.4 to 45.5 and 35.7 to 37.2 / 44.6 to 45.7 dB, ratio 30.7 to 32.2 dB, SNR 36.1 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 37.4 to 39.5 / 47.9 to 49.7 and 38.7 to 40.8 / 48.1 to 49.9, ratio 33.9 to 35.8, SNR 32.4 to 34.9 / 32.4 to 34.9 / 33.7 to 36.0, 0 to 1 errors; long 200 MBd 38.4 to 39.3 / 50.3 to 51.0 and 40.5 to 41.6 / 50.6 to 51.3, ratio 35.9 to 36.4, SNR 30.4 to 31.2 / 30.5 to 31.2 / 31.7 to 32.4, 11 to 34 errors; long 400 MBd 36.0 to 39.4 / 51.3 to 52.0 and 38.8 to 40.8 / 51.5 to 52.2, ratio 35.1 to 36.8, SNR 23.6 to 23.9 / 23.6 to 24.0 / 26.3 to 27.2, 78,952 to 83,475 errors (about 30 % of TRACK); every case in TRACK at symbol 246,280 | `make startup-acceptance` (failing) |
 | THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair (model / twin / least-squares bound) | short 40.1 to 40.6 / 40.7 to 41.5 / 49.5 to 50.3 dB at 400 MBd and 39.3 to 40.9 / 40.4 to 41.5 / 49.1 to 49.9 at 200; mid 42.3 to 43.5 / 44.0 to 45.6 / 53.7 to 54.4 and 42.4 to 43.2 / 43.1 to 43.8 / 52.6 to 53.4; long 200 MBd 43.9 to 45.3 / 44.5 to 45.2 / 55.0 to 55.8; long 400 MBd 24.1 to 25.6 with the eye never opened (target 45 dB) | `make startup-acceptance-thp` (failing) |
