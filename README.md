@@ -309,7 +309,7 @@ specification.
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; within 40 decisions of the +20 step the folded error reaches 0.33 level squared, `STATUS.LOCK` falls, and the loop walks on to 65 codes, where the testbench stops (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
 | THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
-| A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset in the DFE build and 2,652 in the THP build (bound 4,096), never 1 again in TRACK; `DIVERGE` and TRACK left 33,012 beats after it (lock count) and 6,944 (MSE count) (bound 36,864); one `retrain_req`, the slave's whole start-up and TRACK again 45,433 and 27,588 beats after it; both traces exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
+| A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: TRACK left 6,632 beats after it (MSE count) and TRACK again 27,358 beats after it, but `STATUS.LOCK` reads 1 again 2,488 beats after the offset (fails, known issue) | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
 | THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, divergence registers and `LOCK_MSE` at reset, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192), no `DIVERGE`, still in TRACK after 65,536 beats, trace exact against the model; `STATUS.LOCK` read low 5 times on the way and MSE 0.222 to 0.239 level squared at the end, against the `LOCK_MSE` and `MSE_DIV_THRESH` resets of 0.297 | `make test` (`top_thp_track_long_400`) |
 | THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | lock never read once the offset is on, `DIVERGE` and TRACK left for IDLE 4,194 beats after the offset began (the MSE count at the THP reset threshold of 0.297); MSE 0.41 to 0.43 level squared, printed; trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
@@ -556,6 +556,15 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
+- In the THP build lock can come back on a lost loop
+  (`top_thp_track_lock_loss`). The folded MSE of a loop that has lost its
+  line hovers near 1/3 level squared, and the reset `LOCK_MSE` of 0.297
+  leaves it little margin, so it dips under the threshold now and then. The
+  MSE term drops lock without clearing the lock count, so lock returns the
+  moment it does, and `STATUS.LOCK` reads 1 again 2,488 beats after the far
+  end turned to -2,500 ppm. The MSE count still ends TRACK 6,632 beats after
+  the loss and the retrain completes. Clearing the lock count whenever the
+  MSE term fails would give the term the hysteresis it lacks.
 - In the THP build a slave tracking the mid-cable set does not come back
   from a phase step of +20 codes (`top_thp_track_phase_step`). Steps of +8
   and -8 codes return to the old position with no symbol errors, but within
