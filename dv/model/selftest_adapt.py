@@ -1169,10 +1169,11 @@ def filtered_run(filtered, out):
     trace = new_trace(build)
     count = 16000
     first = 8000
-    # master mode, so the first precursor is not held, and a shift that keeps
-    # the FFE copy of the unity main tap below saturation
+    # master mode, so the first precursor is not held, a shift that keeps
+    # the FFE copy of the unity main tap below saturation, and the fixed echo
+    # step of the table rather than the step rule
     items = [(CMD, HALT), (CTRL, ctrl_word(MASTER=1, FILTERED=filtered)), (sec("REG_MSE_DIV"), 0xFFFFFF),
-             (REG_FILT_CFG, 9),
+             (REG_FILT_CFG, 9), (sec("REG_STEP_RULE"), 0),
              *step_items("echo", 2, 14)]
     items += [item for name in ("next", "fext", "ffe", "dfe") for row in range(3) for item in step_items(name, row, 31)]
     cycle = add_writes(trace, 3, items)
