@@ -311,7 +311,7 @@ specification.
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: TRACK left 6,632 beats after it (MSE count) and TRACK again 27,358 beats after it, but `STATUS.LOCK` reads 1 again 2,488 beats after the offset (fails, known issue) | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
 | THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, divergence registers and `LOCK_MSE` at reset, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192), no `DIVERGE`, still in TRACK after 65,536 beats, trace exact against the model; `STATUS.LOCK` read low 5 times on the way and MSE 0.222 to 0.239 level squared at the end, against the `LOCK_MSE` and `MSE_DIV_THRESH` resets of 0.297 | `make test` (`top_thp_track_long_400`) |
-| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | lock never read once the offset is on, `DIVERGE` and TRACK left for IDLE 4,194 beats after the offset began (the MSE count at the THP reset threshold of 0.297); MSE 0.41 to 0.43 level squared, printed; trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
+| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | the lost loop's MSE at 0.27 to 0.30 level squared, around the THP resets of `LOCK_MSE` and `MSE_DIV_THRESH` (0.297), so `STATUS.LOCK` reads 1 again 1,342 beats in and TRACK is not left within 40,960 beats (fails, known issue) | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
@@ -556,6 +556,15 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
+- In the THP build the reset `LOCK_MSE` and `MSE_DIV_THRESH` (0.297 level
+  squared) do not separate a lost loop from a healthy long cable with any
+  margin. A healthy long cable at 400 MBd runs at 0.22 to 0.24
+  (`top_thp_track_long_400`, where `STATUS.LOCK` still reads low 5 times),
+  and a loop that cannot follow a far end at 2,500 ppm runs at 0.27 to
+  0.30 with the reset values, so lock comes back and the MSE count never
+  reaches `DIV_COUNT` (`top_thp_track_fast_2500_400`). A threshold on the
+  folded error alone cannot catch a lost THP loop, and another sign of it
+  is needed.
 - In the THP build lock can come back on a lost loop
   (`top_thp_track_lock_loss`). The folded MSE of a loop that has lost its
   line hovers near 1/3 level squared, and the reset `LOCK_MSE` of 0.297
