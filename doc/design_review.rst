@@ -394,10 +394,12 @@ yet, and the row stays open until that test passes.
        the detector with the rebuilt partner symbol instead of u was tried
        and also fails the step, because the decisions are lost before the
        loop can act.
-     - ``top_thp_track_fast_2500_400``, ``top_thp_bad_set_retrain`` at
-       reset values, ``timing_mse_400``, ``timing_mse_200``,
-       ``timing_thp_mse_400``; ``top_thp_track_phase_step`` still fails
-       (known issue)
+     - ``top_thp_bad_set_retrain`` at reset values, ``timing_mse_400``,
+       ``timing_mse_200``, ``timing_thp_mse_400``; still failing (known
+       issues): ``top_thp_track_phase_step``, and
+       ``top_thp_track_fast_2500_400`` and ``top_thp_track_lock_loss``,
+       whose lost loops run at 0.27 to 0.30 level squared with the reset
+       values, so lock comes back
    * - 35
      - A slave whose start phase keeps its eye closed (half a symbol late
        is the worst) fails its EQUALIZE check. The loop took no decision, so
