@@ -296,7 +296,7 @@ specification.
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
-| Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` in each of eight 8,192-beat intervals, the sampling position inside a 16-code range; 15 to 21 symbol errors per 32,768 decisions from the noise, printed with no bound | `make test` (`top_track_drift_long`) |
+| Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` through the four +100 ppm intervals of 8,192 beats, the sampling position inside a 4-code range throughout; `LOCK_LOST` set 444 beats after the offset turns to -50 ppm and again in each later interval (fails, known issue); 13 to 47 symbol errors per 32,768 decisions from the noise, printed with no bound | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,165 of 1,165 lines, 646 of 648 branches | `make COVERAGE=1 test`, `make coverage` |
@@ -556,6 +556,14 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
+- With this release's reset values (the step rule on, `FFE_INIT` of 0.25,
+  no gain gears) the long noisy drift run loses lock when its offset turns
+  from +100 to -50 ppm (`top_track_drift_long`): `LOCK_LOST` is set 444
+  beats later and again in each later interval, while the sampling
+  position stays within 2 codes of its target and the MSE ends at 0.12 to
+  0.13 level squared. The same test passed at the reset values before
+  them, whose start-up took the held first precursor from an EQUALIZE with
+  a gain gear. The cause has not been found.
 - In the THP build the reset `LOCK_MSE` and `MSE_DIV_THRESH` (0.297 level
   squared) do not separate a lost loop from a healthy long cable with any
   margin. A healthy long cable at 400 MBd runs at 0.22 to 0.24
