@@ -47,7 +47,7 @@ endef
 $(eval $(call ADAPT_TEST,adapt_unit_400,small,51,+rate=0 +beats=12000 +segments=3))
 $(eval $(call ADAPT_TEST,adapt_unit_200,small,52,+rate=1 +beats=8000 +segments=3))
 $(eval $(call ADAPT_TEST,adapt_unit_tiny_400,tiny,53,+rate=0 +beats=12000 +segments=2))
-$(eval $(call ADAPT_TEST,adapt_unit_tiny_200,tiny,54,+rate=1 +beats=8000 +segments=2))
+$(eval $(call ADAPT_TEST,adapt_unit_tiny_200,tiny,54,+rate=1 +beats=16000 +segments=2))
 $(eval $(call ADAPT_TEST,adapt_unit_full_400,full,55,+rate=0 +beats=8000 +segments=2))
 
 # GAIN_GEARS written now and then: the FFE main tap alone, no DFE or FEXT

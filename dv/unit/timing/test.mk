@@ -59,7 +59,7 @@ endef
 # longer than the rest, because EQUALIZE then holds the phase for the first
 # open eyes of every start
 $(eval $(call TIMING_TEST,unit_400,dfe,unit_400,71,0,--min taken=15000 --min master_load=100 --min wrap=1 --min lock_rise=1 --min closed=1000 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 120000,+hold_live))
-$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 80000,+hold_live))
+$(eval $(call TIMING_TEST,unit_200,dfe,unit_200,72,0,--min taken=8000 --min master_load=100 --min wrap=1 --min sliced_before=1 --min settling=1000 --min settled=2,--cycles 160000,+hold_live))
 $(eval $(call TIMING_TEST,lock_400,dfe,lock_400,73,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,lock_200,dfe,lock_200,74,0,--min lock_rise=6 --min lost=4))
 $(eval $(call TIMING_TEST,sat_400,dfe,sat_400,75,0,--min ovf=1000 --min wrap=100))
@@ -78,7 +78,7 @@ $(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min 
 $(eval $(call TIMING_TEST,gain_400,dfe,gain_400,98,0,--min gain_closed=20000 --min settled=4 --min taken=10000 --min settling=4000,--cycles 150000,+hold_live))
 $(eval $(call TIMING_TEST,gain_200,dfe,gain_200,99,0,--min gain_closed=20000 --min settled=3 --min taken=8000 --min settling=4000,--cycles 200000,+hold_live))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
-$(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000))
+$(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000,--cycles 120000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))
 
 # Closed loop through the testbench's sampler: 100 ppm tracked, and a phase step

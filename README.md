@@ -556,14 +556,16 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
-- With this release's reset values (the step rule on, `FFE_INIT` of 0.25,
-  no gain gears) the long noisy drift run loses lock when its offset turns
+- With the reset `FFE_INIT` of 0.25 the long noisy drift run loses lock when its offset turns
   from +100 to -50 ppm (`top_track_drift_long`): `LOCK_LOST` is set 444
   beats later and again in each later interval, while the sampling
   position stays within 2 codes of its target and the MSE ends at 0.12 to
-  0.13 level squared. The same test passed at the reset values before
-  them, whose start-up took the held first precursor from an EQUALIZE with
-  a gain gear. The cause has not been found.
+  0.13 level squared. The test passes with `FFE_INIT` at 0.156 and the
+  step rule on, and fails with the step rule off and 0.25. The loaded set
+  replaces the FFE of the short start-up, so `FFE_INIT` moves only the
+  test's timeline (its wait for the MSE to settle takes 4,418 beats instead
+  of 4,082), which suggests a lock window that is marginal at the offset
+  change. The cause has not been found.
 - In the THP build the reset `LOCK_MSE` and `MSE_DIV_THRESH` (0.297 level
   squared) do not separate a lost loop from a healthy long cable with any
   margin. A healthy long cable at 400 MBd runs at 0.22 to 0.24
