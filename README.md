@@ -167,12 +167,13 @@ time-out, with elaboration beside them. `make test` prints the wall-clock
 and CPU seconds of every test. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own. The last `.ci/run` of a landed tree took 82 minutes on the 8-core
-machine, before this release added the FEXT track tests, the linked
-restarts and early starts, the THP build's tracking, clip and retrain
-tests and 18 mutant rows. `make COVERAGE=1 test` of this tree took
-64 minutes at six jobs on a loaded machine, 20,356 CPU seconds in all, and
-no full `.ci/run` of it has been timed.
+of its own. The last full `.ci/run` took 84 minutes on the 8-core machine
+with the full-size THP start-up acceptance running beside it on three
+cores, and its tests took 21,067 CPU seconds in all. That run found the
+failures since listed or fixed (a filtered-error self-test that now keeps
+the table's fixed step, three unit cases lengthened for their event counts,
+a moved toggle reason and two mutant rows that follow their moved lines),
+which were rerun on their own afterwards, not in a second full run.
 
 | Target | What it does |
 | --- | --- |
@@ -291,8 +292,8 @@ specification.
 | The same start-ups: slicer SNR (model / twin / MMSE bound), symbol errors in the last 4,000 decisions | short 36.5 to 37.3 / 36.5 to 37.3 / 37.3 to 38.2 dB; mid 32.7 to 35.1 / 32.7 to 35.1 / 33.8 to 36.0 dB; long 200 MBd 30.7 to 31.6 / 30.7 to 31.5 / 31.7 to 32.5 dB, none wrong on these; long 400 MBd 24.4 to 25.0 / 24.2 to 24.8 / 26.5 to 27.3 dB with 0.28 to 0.30 of the decisions wrong in the model and 0.27 to 0.34 in the twin (limit 0.1) | `make test` (`model_startup`, failing on the long cable's decisions at 400 MBd) |
 | Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.4 to 41.6 / 41.5 to 42.8 / 41.2 to 42.4 / 47.0 to 47.7 dB at 400 MBd and 40.7 to 41.2 / 41.4 to 42.3 / 40.7 to 41.8 / 46.6 to 47.3 at 200; mid 43.6 to 44.8 / 44.0 to 45.8 / 44.3 to 45.4 / 51.2 to 51.9 and 43.4 / 43.5 to 44.4 / 44.0 to 44.6 / 49.9 to 50.5; long 200 MBd 45.1 to 46.2 / 45.5 to 47.0 / 45.2 to 46.7 / 52.5 to 53.3 (passes); long 400 MBd 37.4 to 37.9 / 37.1 to 39.9 / 36.7 to 39.8 / 53.2 to 53.9 with its PAM2 eye open (target 45 dB; the quarter-bit twin within 1 dB of the exact one on every pair) | `make startup-acceptance` (failing) |
 | The same: cancellation at the end of CANCEL and of EQUALIZE (exact-rule twin / weighted bound), the CANCEL check's ratio in the exact-rule twin, slicer SNR (model / quarter-bit twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 34.8 to 36.2 / 44.4 to 45.5 and 35.7 to 37.2 / 44.6 to 45.7 dB, ratio 30.7 to 32.2 dB, SNR 36.1 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 37.4 to 39.5 / 47.9 to 49.7 and 38.7 to 40.8 / 48.1 to 49.9, ratio 33.9 to 35.8, SNR 32.4 to 34.9 / 32.4 to 34.9 / 33.7 to 36.0, 0 to 1 errors; long 200 MBd 38.4 to 39.3 / 50.3 to 51.0 and 40.5 to 41.6 / 50.6 to 51.3, ratio 35.9 to 36.4, SNR 30.4 to 31.2 / 30.5 to 31.2 / 31.7 to 32.4, 11 to 34 errors; long 400 MBd 36.0 to 39.4 / 51.3 to 52.0 and 38.8 to 40.8 / 51.5 to 52.2, ratio 35.1 to 36.8, SNR 23.6 to 23.9 / 23.6 to 24.0 / 26.3 to 27.2, 78,952 to 83,475 errors (about 30 % of TRACK); every case in TRACK at symbol 246,280 | `make startup-acceptance` (failing) |
-| THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair (model / twin / least-squares bound) | short 40.1 to 40.6 / 40.7 to 41.5 / 49.5 to 50.3 dB at 400 MBd and 39.3 to 40.9 / 40.4 to 41.5 / 49.1 to 49.9 at 200; mid 42.3 to 43.5 / 44.0 to 45.6 / 53.7 to 54.4 and 42.4 to 43.2 / 43.1 to 43.8 / 52.6 to 53.4; long 200 MBd 43.9 to 45.3 / 44.5 to 45.2 / 55.0 to 55.8; long 400 MBd 24.1 to 25.6 with the eye never opened (target 45 dB) | `make startup-acceptance-thp` (failing) |
-| The same: slicer SNR (model / twin / MMSE bound), symbol errors from TRACK entry | short 36.2 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB at 400 MBd, 0 to 2 errors, and 36.4 to 36.8 / 36.6 to 37.0 / 37.9 to 38.1 at 200, 0 to 3; mid 32.5 to 33.4 / 32.6 to 33.5 / 33.7 to 34.6, 9 to 34, and 34.0 to 34.9 / 34.1 to 34.8 / 35.2 to 36.0, 3 to 6; long 200 MBd 30.5 to 31.4 / 30.7 to 31.5 / 31.7 to 32.4, 90 to 323; every case in TRACK at symbol 188,936 | `make startup-acceptance-thp` (failing) |
+| THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.6 to 41.2 / 41.1 to 42.4 / 41.3 to 42.6 / 46.9 to 47.6 dB at 400 MBd and 40.1 to 41.1 / 41.1 to 42.2 / 40.5 to 41.8 / 46.5 to 47.2 at 200; mid 43.6 to 45.0 / 44.3 to 46.0 / 44.2 to 45.6 / 51.1 to 51.9 and 43.1 to 43.8 / 43.7 to 44.3 / 43.7 to 44.6 / 49.9 to 50.4; long 200 MBd 45.3 to 45.9 / 46.0 to 47.1 / 44.9 to 46.4 / 52.4 to 53.3 (passes); long 400 MBd: the model's TRACK ends in `DIVERGE` (its MSE above the THP reset `MSE_DIV_THRESH` of 0.297) and retrains twice, so its cancellers end cleared, while the twins reach 38.7 to 42.1 / 38.5 to 42.0 against a bound of 53.4 to 54.1 (target 45 dB) | `make startup-acceptance-thp` (failing) |
+| The same: slicer SNR (model / float twin with the step table / MMSE bound), symbol errors from TRACK entry | short 36.2 to 37.0 / 36.0 to 36.9 / 37.3 to 38.2 dB at 400 MBd and 36.6 to 36.9 / 36.6 to 36.8 / 37.9 to 38.1 at 200, no errors; mid 32.4 to 33.4 / 32.3 to 33.4 / 33.7 to 34.6, 3 to 4 errors, and 33.8 to 34.7 / 33.8 to 34.6 / 35.2 to 36.0, 2 to 3; long 200 MBd 30.4 to 31.2 / 30.4 to 31.3 / 31.7 to 32.4, 10 to 24; long 400 MBd 22.4 to 23.8 in the model against 24.6 to 25.2 in the quarter-bit twin (26.3 to 27.2 MMSE), with about 14,000 to 24,000 of the twin's TRACK decisions wrong; every case in TRACK at symbol 254,472 | `make startup-acceptance-thp` (failing) |
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
@@ -566,6 +567,13 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   test's timeline (its wait for the MSE to settle takes 4,418 beats instead
   of 4,082), which suggests a lock window that is marginal at the offset
   change. The cause has not been found.
+- In the THP build's full-size start-up on the long cable at 400 MBd the
+  PAM2 eye now opens, but the model's TRACK MSE sits above the THP reset
+  `MSE_DIV_THRESH` of 0.297 level squared (SNR 22.4 to 23.8 dB), so TRACK
+  ends in `DIVERGE` and the start-up retrains twice within 400,000 symbols
+  (`make startup-acceptance-thp`). The float twins there reach 38.5 to 42.1
+  dB of cancellation and an SNR of 24.6 to 25.2 dB against an MMSE bound of
+  26.3 to 27.2 dB, so that case misses both targets in the twin as well.
 - In the THP build the reset `LOCK_MSE` and `MSE_DIV_THRESH` (0.297 level
   squared) do not separate a lost loop from a healthy long cable with any
   margin. A healthy long cable at 400 MBd runs at 0.22 to 0.24
