@@ -470,7 +470,7 @@ yet, and the row stays open until that test passes.
        twice the logarithm of the FFE main tap.
      - ``step_scaled_dfe``, ``step_scaled_thp``; ``make
        startup-acceptance``, the quarter-bit twin within 1 dB of the exact
-       twin on every pair but one of the long cable at 400 MBd
+       twin on every pair of every case
    * - 40
      - A slave 100 ppm from its partner from reset. Before it locks, its
        transmit clock runs free, so by EQUALIZE the partner's symbols have

@@ -396,8 +396,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   Measured results). The echo and NEXT steps now follow the weighted
   least-squares rate (`STEP_RULE`), and the reset `FFE_INIT` of 0.25 opens
   the PAM2 eye of the long cable at 400 MBd, where the old 0.156 let the
-  first DFE tap run away. The model gains 0.3 to 1.2 dB over the step table
-  on the other cases. The float twin that runs the exact rule per update
+  first DFE tap run away. The model gains up to about 1 dB over the step
+  table on the other cases. The float twin that runs the exact rule per update
   from a cold start reaches only 41.4 to 42.8 dB on the short cable, 43.5 to
   45.8 on the mid cable and 37.1 to 39.9 on the long cable at 400 MBd, so
   those misses are the structure's limit and not the rule's. From cold no
