@@ -20,7 +20,8 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # postcursor, because 12 taps synthesize to 41,295 cells) and
 # sec_fext_victim the FEXT paths into one pair. The precoder keeps its tap 1
 # loop and carry-save tail at any tap count. sec_adapt builds the updates of
-# two victim pairs (VICTIMS) and sec_train the monitors of three pairs
+# one victim pair (VICTIMS), because two synthesize to 42,072 cells with the
+# step rule, and sec_train the monitors of three pairs
 # (MONITORS), each with every loop and pipeline stage of the full block. Both sec_txhist runs serve lags 0 to 15
 # (LAG_BITS), which keeps the read pipeline but shortens the history and the
 # regressor windows. The THP run also takes the THP symbol width with two
@@ -38,7 +39,8 @@ PNR_MODULE_sec_txhist_thp := sec_txhist
 PNR_UTIL_sec_slicer_lane := 35
 
 # sec_adapt's 4,565 pins need a 438 um perimeter, which 50 % does not give
-PNR_UTIL_sec_adapt := 35
+# for one victim pair's cells
+PNR_UTIL_sec_adapt := 20
 
 # sec_slicer_modulo's 2,008 pins need a 193 um perimeter, and 50 % gives 191
 PNR_UTIL_sec_slicer_modulo := 45
@@ -50,6 +52,6 @@ PNR_SET_sec_fext_victim  := TAPS=6
 PNR_SET_sec_ffe_pair     := TAPS=10 PRE=8
 PNR_SET_sec_txhist       := ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4
 PNR_SET_sec_train        := ECHO_TAPS=16 MONITORS=3
-PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=2
+PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=1
 PNR_SET_sec_txhist_thp   := THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 \
                             LAG_BITS=4
