@@ -365,6 +365,7 @@ net routed and no router DRC violation.
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`) | 30,635 | 3,726 | 51 % | +629.5 / +1,369.6 ps | +46.2 / +30.4 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, three pair monitors) | 31,267 | 3,681 | 51 % | +102.8 / +855.4 ps | +47.8 / +31.8 ps |
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 33,409 | 4,173 | 51 % | +413.1 / +1,264.1 ps | +45.4 / +26.9 ps |
+| sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,341 | 3,282 | 22 % | +686.3 / +1,265.4 ps | +41.2 / +31.1 ps |
 
 sec_diag, sec_ingress, sec_slicer_lane and sec_cancel_chain have not changed
 since their layouts.
@@ -535,19 +536,15 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   4,194,303 beats in one phase, which no test runs, and counts as a miss.
   Verilator's line coverage counts procedural code only, so continuous
   assignments are seen only through the port toggle figure.
-- The sec_adapt layout has not been run to the end. Its first run stopped
-  in pin placement, because its 4,565 pins need a die perimeter of 438 um,
-  which a core utilization of 50 % does not give. `syn/pnr.mk` now places
-  it at 35 %. That run synthesized to 35,488 cells and was killed in
-  detailed routing at 11.4 GB when the machine ran out of memory with test
-  builds beside it. The step rule has since changed sec_adapt (the scaled
-  steps of the echo and NEXT groups and four `sec_adapt_step` units), so
-  its layout must run again on the new RTL. sec_slicer_modulo, whose 2,008
-  pins stopped its first rerun the same way, is placed at 45 %.
-  sec_ffe_pair is laid out at 10 taps, because 12 taps synthesize to 41,295
-  cells. The first sec_csr run and the earlier DFE sec_txhist run at 39,925
-  cells were killed in detailed routing when the machine ran out of memory
-  with other jobs beside it (11 GB peak for the sec_txhist router).
+- sec_adapt is laid out with one victim pair, because with the step rule
+  two pairs synthesize to 42,072 cells, over the 40,000-cell limit. Its
+  4,565 pins need a die perimeter of 438 um, so it is placed at 20 %
+  utilization. sec_slicer_modulo, whose 2,008 pins stopped its first rerun
+  the same way, is placed at 45 %. sec_ffe_pair is laid out at 10 taps,
+  because 12 taps synthesize to 41,295 cells. The first sec_csr run and the
+  earlier DFE sec_txhist run at 39,925 cells were killed in detailed
+  routing when the machine ran out of memory with other jobs beside it
+  (11 GB peak for the sec_txhist router).
 - The THP build runs at the top level at reduced size only (64 echo and 32
   NEXT taps). A phase step right after echo convergence
   (`top_track_step_after_cancel`), the reflection snapshot
