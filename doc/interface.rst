@@ -1867,6 +1867,9 @@ holds, decision n updates S and C, with A and X as they stand in U::
     C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if judged, eye open and -X < A < X
     C <- 0                                 otherwise            (wait 4096)
 
+In every cycle t with run(t) and not Q(t), C(t + 1) = 0 as well, whether or
+not a decision arrives, and this overrides the update above.
+
 A decision that the settling keeps from moving the phase is judged, so S
 and C run through the settling as if the loop were moving the phase, and
 lock can come at the first decision the loop takes. C never exceeds E, so
@@ -1902,8 +1905,10 @@ of about 0.007, so it stays above the threshold, and a healthy long cable
 stays below it by about four deviations of its own. The DFE build, whose
 lost loop closes the eye on its way (see below), resets it to 0x008000 (0.5),
 which leaves the margin its long cable needs at 400 MBd. Q needs no
-settling of its own, because M_p moves slowly, and lock drops without
-restarting the wait when the error rises and comes back as soon as it falls.
+settling of its own, because M_p moves slowly. An error at or above the
+threshold restarts the wait like a closed eye, so lock needs Q for the whole
+wait. A lost THP loop whose average hovers at the threshold therefore does
+not take lock back in the gaps where it dips below for a moment.
 
 The frequency and eye terms keep a loop whose phase keeps turning from claiming lock,
 because such a loop can hold the average of z near zero. T is the phase step
@@ -2782,7 +2787,7 @@ ignore writes.
      - THRESH
      - RW
      - 008000 / 004C00
-     - lock needs ``MSE_p`` below this on every selected pair (Q8.16)
+     - lock needs ``MSE_p`` below this on every selected pair for the whole wait (Q8.16)
    * - 0x058
      - CAPTURE_CFG
      - 8:0

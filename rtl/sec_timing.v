@@ -297,6 +297,19 @@ module sec_timing #(
   wire signed [ACC_W-1:0] frequency = integral_reg;
   wire steady = (frequency < FREQ_LIMIT) && (frequency > -FREQ_LIMIT);
 
+  // Error small on every selected pair. The folded error of a lost THP loop
+  // stays within a level, so neither the eye nor the detector sees it.
+  reg mse_small;
+  integer mse_pair;
+
+  always @* begin
+    mse_small = 1'b1;
+    for (mse_pair = 0; mse_pair < PAIRS; mse_pair = mse_pair + 1) begin
+      if (cfg_timing_pairs[mse_pair] && mse[mse_pair*MSE_W+:MSE_W] >= cfg_lock_mse)
+        mse_small = 1'b0;
+    end
+  end
+
   // Decisions taken in a row with the average inside the window
   wire waited = (count_reg == LOCK_WAIT);
   wire [AVG_W-1:0] average_leak = $signed(average_reg) >>> LEAK;
@@ -316,19 +329,10 @@ module sec_timing #(
 
       // A closed eye restarts the wait in TRACK as well
       if (closed) count_next = {COUNT_W{1'b0}};
-    end
-  end
 
-  // Error small on every selected pair. The folded error of a lost THP loop
-  // stays within a level, so neither the eye nor the detector sees it.
-  reg mse_small;
-  integer mse_pair;
-
-  always @* begin
-    mse_small = 1'b1;
-    for (mse_pair = 0; mse_pair < PAIRS; mse_pair = mse_pair + 1) begin
-      if (cfg_timing_pairs[mse_pair] && mse[mse_pair*MSE_W+:MSE_W] >= cfg_lock_mse)
-        mse_small = 1'b0;
+      // So does a large error. Clearing only lock would let a lost THP loop,
+      // whose MSE hovers at the threshold, take lock back at once.
+      if (!mse_small) count_next = {COUNT_W{1'b0}};
     end
   end
 

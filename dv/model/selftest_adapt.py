@@ -663,21 +663,26 @@ def timing_loop_case(out):
     lost, _ = loop.end_of_cycle(True, False, 0, 256, None)
     expect(not loop.lock and lost, "a closed eye in TRACK must drop lock with lock_lost two cycles on")
 
-    # Q low drops lock with lock_lost but keeps the count, so lock returns with Q
+    # Q low drops lock with lock_lost and restarts the wait
     loop = TimingLoop()
     for _ in range(4097):
         loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
     expect(loop.lock, "no lock after the wait")
     lost, _ = loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, quiet=False)
-    expect(not loop.lock and lost and loop.count == 4096, "an MSE above LOCK_MSE must drop lock alone")
+    expect(not loop.lock and lost and loop.count == 0, "an MSE above LOCK_MSE must drop lock and clear the count")
     lost, _ = loop.end_of_cycle(True, False, 0, 256, None, quiet=False)
     expect(not loop.lock and not lost, "lock_lost must be one cycle")
     loop.end_of_cycle(True, False, 0, 256, None)
-    expect(loop.lock, "lock must return in the cycle after Q returns")
+    expect(not loop.lock and loop.count == 0, "lock came back with Q before a new wait")
+    for _ in range(4096):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    expect(not loop.lock and loop.count == 4096, "count after the new wait")
+    loop.end_of_cycle(True, False, 0, 256, None)
+    expect(loop.lock, "no lock after the new wait")
     loop = TimingLoop()
     for _ in range(4097):
         loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, quiet=False)
-    expect(not loop.lock and loop.count == 4096, "lock taken with Q low")
+    expect(not loop.lock and loop.count == 0, "the count ran with Q low")
 
     # EQUALIZE holds the phase for 4096 open eyes in a row while S and C count,
     # and the next open eye moves it and claims lock in the same cycle

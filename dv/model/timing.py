@@ -115,6 +115,8 @@ class TimingLoop:
                 self.accumulator = master_code << CODE_SHIFT
             elif failed_equalize:
                 self.accumulator = (self.accumulator + HALF_SYMBOL) % ACC_MOD
+        if running and not quiet:
+            self.count = 0
         if not running:
             self.open_count = 0
         elif present:

@@ -91,12 +91,17 @@ module sec_timing_chk #(
   a_count_limit :
   assert property (@(posedge clk) disable iff (reset) count <= LOCK_WAIT);
 
-  // Only a judged beat with an open eye counts, and a closed eye restarts the wait
+  // Only a judged beat with an open eye counts, and a closed eye or a large
+  // error restarts the wait
   a_count_on_judge :
-  assert property (@(posedge clk) disable iff (reset) run && !judge && !closed |=> $stable(count));
+  assert property (@(posedge clk) disable iff (reset)
+      run && !judge && !closed && mse_small |=> $stable(count));
 
   a_count_closed :
   assert property (@(posedge clk) disable iff (reset) closed |=> count == '0);
+
+  a_count_mse :
+  assert property (@(posedge clk) disable iff (reset) run && !mse_small |=> count == '0);
 
   // Settling: the phase waits for a full run of open eyes, and the first
   // precursor hold starts with the first beat that may move it

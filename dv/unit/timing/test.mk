@@ -70,10 +70,10 @@ $(eval $(call TIMING_TEST,integral_400,dfe,integral_400,86,0,--min taken=30000 -
 $(eval $(call TIMING_TEST,integral_200,dfe,integral_200,87,0,--min taken=15000 --min wrap=10))
 $(eval $(call TIMING_TEST,restart_400,dfe,restart_400,90,0,--min lock_rise=10 --min closed=20))
 $(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --min closed=10))
-# Lock held off by the MSE term, and the half-symbol move after EQUALIZE
-$(eval $(call TIMING_TEST,mse_400,dfe,mse_400,98,0,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=4))
-$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3000 --min half_move=1))
-$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3000 --min half_move=3))
+# Lock dropped and its wait restarted by the MSE term, and the half-symbol move after EQUALIZE
+$(eval $(call TIMING_TEST,mse_400,dfe,mse_400,98,0,--min lock_rise=6 --min lost=6 --min mse_held=3 --min mse_restart=3000 --min half_move=4,--cycles 90000))
+$(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3 --min mse_restart=3000 --min half_move=1))
+$(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3 --min mse_restart=3000 --min half_move=3,--cycles 90000))
 # Gain gears: the eye stays closed and the wait starts after them
 $(eval $(call TIMING_TEST,gain_400,dfe,gain_400,98,0,--min gain_closed=20000 --min settled=4 --min taken=10000 --min settling=4000,--cycles 150000,+hold_live))
 $(eval $(call TIMING_TEST,gain_200,dfe,gain_200,99,0,--min gain_closed=20000 --min settled=3 --min taken=8000 --min settling=4000,--cycles 200000,+hold_live))

@@ -348,8 +348,9 @@ def case_restart(bench, rng, cycles):
 
 
 def case_mse(bench, rng, cycles):
-    """Lock held off by an MSE at or above LOCK_MSE on a selected pair, and
-    left alone by one on a pair the detector does not use. Between rounds
+    """Lock dropped by an MSE at or above LOCK_MSE on a selected pair and taken
+    again only after a new wait, and left alone by one on a pair the detector
+    does not use. Between rounds
     EQUALIZE ends in INIT or IDLE, in slave and in master mode, and once in
     a reset."""
     per_beat = 2 if bench.rate else 1
@@ -367,7 +368,7 @@ def case_mse(bench, rng, cycles):
         bench.pam2 = False
         bench.run(6000 * per_beat, state=TRACK, master=0, pairs=0xF, mse=small)
         bench.run(1500 * per_beat, mse=high)
-        bench.run(1500 * per_beat, mse=small)
+        bench.run(4500 * per_beat, mse=small)
         bench.run(1500 * per_beat, mse=high, pairs=0xF & ~(1 << raised))
         bench.run(100 * per_beat, mse=small, pairs=0xF)
         bench.pam2 = True

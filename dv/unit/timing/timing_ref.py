@@ -113,7 +113,7 @@ class TimingRef:
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
                       "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0,
-                      "mse_held": 0, "half_move": 0, "gain_closed": 0}
+                      "mse_held": 0, "mse_restart": 0, "half_move": 0, "gain_closed": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -243,6 +243,9 @@ class TimingRef:
             count = min(self.count + 1, WAIT) if inside else 0
             self.stats["outside"] += int(not inside)
         if closed:
+            count = 0
+        if run and not small_error:
+            self.stats["mse_restart"] += int(count > 0)
             count = 0
         if run and arriving:
             open_count = 0 if closed else min(self.open_count + 1, WAIT)
