@@ -22,6 +22,7 @@ TESTS += $(TOP_TESTS_LINK_THP)
 
 LINK_OUT     := $(BUILD)/link
 LINK_SOURCES := dv/tb/sec_tb_link.sv $(wildcard dv/bfm/*.sv) $(wildcard dv/models/*.sv)
+LINK_INCLUDES := dv/tb/sec_tb_link_coef.svh
 LINK_RTL     := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_dfe.f rtl/checkers.f 2>/dev/null)
 LINK_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
 LINK_FLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
@@ -30,7 +31,7 @@ LINK_FLAGS   := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-W
 LINK_SMALL   := -GECHO_TAPS=64 -GNEXT_TAPS=32
 
 define link_build
-$(LINK_OUT)/$(1)/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
+$(LINK_OUT)/$(1)/Vsec_tb_link: $(LINK_SOURCES) $(LINK_INCLUDES) $(LINK_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(LINK_FLAGS) $(2) --Mdir $$(@D) -o Vsec_tb_link -f rtl/sec_dfe.f -f rtl/checkers.f \
 	    $(LINK_SOURCES)
@@ -38,7 +39,7 @@ endef
 $(eval $(call link_build,obj,$(LINK_SMALL)))
 $(eval $(call link_build,full,))
 
-$(LINK_OUT)/thp/Vsec_tb_link: $(LINK_SOURCES) $(LINK_RTL) $(LINK_THP_RTL) rtl/sec_defs.vh rtl/sec_thp.f \
+$(LINK_OUT)/thp/Vsec_tb_link: $(LINK_SOURCES) $(LINK_INCLUDES) $(LINK_RTL) $(LINK_THP_RTL) rtl/sec_defs.vh rtl/sec_thp.f \
                               rtl/checkers.f rtl/checkers_thp.f
 	@mkdir -p $(@D)
 	$(VERILATOR) $(LINK_FLAGS) $(LINK_SMALL) -GTHP=1 --Mdir $(@D) -o Vsec_tb_link -f rtl/sec_thp.f \
@@ -96,6 +97,19 @@ $(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
 	    echo "$(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace"; \
 	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
 	done; exit $$status
+
+# The full-size link run on to 50,000 master TRACK beats, its live echo and
+# NEXT sets read back over MM at the end and their cancellation per pair
+# judged against the cable model, outside make test
+LINK_COEF_FILE := $(LINK_OUT)/top_link_mid_400_full.coef
+
+.PHONY: startup-rtl-full
+startup-rtl-full:
+	@mkdir -p $(LINK_OUT)
+	@rm -f $(LINK_COEF_FILE)
+	@$(MAKE) --no-print-directory test-top_link_mid_400_full \
+	    TB_ARGS="+coef_file=$(abspath $(LINK_COEF_FILE)) +coef_track=50000"
+	$(PYTHON) -m dv.model.link_cancel $(LINK_COEF_FILE)
 
 # Start-phase sweep outside make test: the slave's start offset in codes over
 # both builds, mid cable, both rates, in parallel

@@ -756,6 +756,8 @@ module sec_tb_link #(
     monitors_read(SLAVE);
   endtask
 
+  `include "sec_tb_link_coef.svh"
+
   task automatic test_link(string name, string cable, int rate, int slave_offset, int ppm);
     link_start(name, cable, rate, slave_offset, ppm, 1);
     // With +detector_from_track the slave's detector takes no pair until
@@ -775,6 +777,7 @@ module sec_tb_link #(
     if (hold_from_live) slave_hold_from_live();
     if (detector_from_track) mm_write(SLAVE, `SEC_REG_TIMING_CFG, 32'h0010_0800 | track_pairs);
     track_checks();
+    coefficients_write(cable, rate);
     link_end(name);
   endtask
 
