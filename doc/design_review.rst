@@ -487,3 +487,16 @@ yet, and the row stays open until that test passes.
      - ``top_link_ppm``, ``top_link_ppm_m100``, ``top_link_ppm_200``,
        ``top_link_ppm_m100_200`` and their THP twins, all failing (known
        issues)
+   * - 41
+     - THP build, a loop that has lost its line while locked (far end
+       turned to -2,500 ppm, or at 2,500 ppm from a loaded set). Its folded
+       MSE hovers at ``LOCK_MSE`` (0.27 to 0.30 level squared), and the MSE
+       term dropped lock without clearing the lock count, so ``STATUS.LOCK``
+       read 1 again 2,488 beats after the loss, and at 2,500 ppm the MSE
+       count never reached ``DIV_COUNT``.
+     - high
+     - An MSE at or above ``LOCK_MSE`` on any selected pair clears the lock
+       count as a closed eye does, so lock needs the MSE under the threshold
+       for the whole lock wait. Reset values unchanged.
+     - ``top_thp_track_lock_loss``, ``top_thp_track_fast_2500_400``,
+       ``timing_mse_400``, ``timing_thp_mse_400``, mutant m097

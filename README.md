@@ -115,8 +115,9 @@ fix. The units, each with its own unit tests:
   window, the eye open on every selected pair for 4,096 decisions in a row,
   a frequency term below about 490 ppm and every selected pair's MSE below
   `LOCK_MSE` (0.5 level squared at reset, 0.297 in the THP build, where the
-  folded error of a lost loop keeps the eye open), so a turning phase or a
-  lost THP slicer never claims it, and a slave that stays in TRACK without
+  folded error of a lost loop keeps the eye open) for the whole wait, an
+  MSE at or above it restarting the wait as a closed eye does, so a turning
+  phase or a lost THP slicer never claims it, and a slave that stays in TRACK without
   lock for `LOCK_LIMIT` symbols (reset 32,768) raises `DIVERGE` and
   retrains; a slave whose EQUALIZE ends in a restart moves its phase by
   half a symbol, so a start phase whose eye never opens is not tried again
@@ -191,6 +192,7 @@ which were rerun on their own afterwards, not in a second full run.
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, failing on any unknown control output |
 | `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
+| `make startup-rtl-full` | the same run on to 50,000 master TRACK beats, then every live echo and NEXT word of both ports read over MM and judged by `python3 -m dv.model.link_cancel` against the cable model, failing on any pair below 45 dB; outside `make test`, about 14 minutes with the build |
 | `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_JOBS=4] [SWEEP_CHECK_JOBS=2] [SWEEP_PPM=0]` | the two linked ports from reset values with the slave starting -56 to 64 codes off in steps of 8, DFE and THP builds, mid cable at both rates, up to four simulations and two model checks at a time, one line per case with the symbol errors per pair, failing on any failing case; outside `make test` |
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
@@ -218,7 +220,7 @@ the armed precoder swap, EXCHANGE, the slicer term, the THP carry-save tree,
 the write hold's hazard and the echo swap mark. Only m082 (the lock count
 compared one beat late) survived at first, because the train testbench held
 `LOCK_LIMIT` at 0, and `train_diverge_400` now runs the lock count. The table
-holds 93 rows: 85 active, 6 proved equivalent and 2 waived.
+holds 94 rows: 86 active, 6 proved equivalent and 2 waived.
 
 m073 and m071 survive every test and are proved equivalent to the unchanged units. m073 reads
 the FEXT rebuild's 200 MBd tail from `history_next`, which differs from the
@@ -262,7 +264,8 @@ specification.
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`, `top_link_long_200`, `top_link_early`, `top_link_early_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`) |
-| Two linked ports from the reset values in force before the step rule, the `FFE_INIT` of 0.25 and the `CANCEL_LEN` of 98,304 were adopted, at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 180,745, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 8 of 8,192 master and 15 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model, 25 minutes with the build | `make test-top_link_mid_400_full` |
+| Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 246,281, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 0 of 8,192 master and 1 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model | `make test-top_link_mid_400_full` |
+| Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
 | The same with the live first-precursor hold, which keeps the phase in EQUALIZE until the eye has been open for 4,096 decisions in a row | lock after 12,459 symbols at 400 MBd, 11,311 at 200 MBd (bound 16,096) | `make test` (`timing_settle_400`, `timing_settle_200`) |
@@ -307,22 +310,22 @@ specification.
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
-| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; within 40 decisions of the +20 step the folded error reaches 0.33 level squared, `STATUS.LOCK` falls, and the loop walks on to 65 codes, where the testbench stops (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
+| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after the +20 step the phase stays at 18 to 23 codes with 4,750 of 8,192 decisions wrong and lock never returns, and the MSE count does not end TRACK within the 12,400 beats before the -20 step, which brings the phase back to 0 (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
 | THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
-| A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: TRACK left 6,632 beats after it (MSE count) and TRACK again 27,358 beats after it, but `STATUS.LOCK` reads 1 again 2,488 beats after the offset (fails, known issue) | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
+| A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 2,288 beats after the offset and never 1 again in TRACK, TRACK left 6,728 beats after it (MSE count) and TRACK again 27,358 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
 | THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, divergence registers and `LOCK_MSE` at reset, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192), no `DIVERGE`, still in TRACK after 65,536 beats, trace exact against the model; `STATUS.LOCK` read low 5 times on the way and MSE 0.222 to 0.239 level squared at the end, against the `LOCK_MSE` and `MSE_DIV_THRESH` resets of 0.297 | `make test` (`top_thp_track_long_400`) |
-| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | the lost loop's MSE at 0.27 to 0.30 level squared, around the THP resets of `LOCK_MSE` and `MSE_DIV_THRESH` (0.297), so `STATUS.LOCK` reads 1 again 1,342 beats in and TRACK is not left within 40,960 beats (fails, known issue) | `make test` (`top_thp_track_fast_2500_400`) |
+| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | no lock, the lost loop's MSE at 0.308 to 0.315 level squared, TRACK left by the MSE count 6,710 beats after the offset began (bound 40,960), trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | lock 4,736 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
-| sec_ffe at full size, worst setup slack | +204.6 ps, 419,563 cells, 51,383 um2 | `make synth UNIT=sec_ffe` |
+| sec_ffe at full size, worst setup slack | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size (DFE build), worst setup slack | +140.6 ps, 210,701 cells, 26,251 um2 | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
-| sec_adapt at full size, worst setup slack | +631.4 ps, 284,995 cells, 34,083.1 um2 | `make synth UNIT=sec_adapt` |
-| sec_train (DFE build), worst setup slack | +303.0 ps, 41,182 cells, 4,763.4 um2 | `make synth UNIT=sec_train` |
-| sec_timing, worst setup slack | +892.8 ps, 8,825 cells, 1,069.6 um2 | `make synth UNIT=sec_timing` |
+| sec_adapt at full size, worst setup slack | +245.0 ps, 350,639 cells, 41,401.9 um2 | `make synth UNIT=sec_adapt` |
+| sec_train (DFE build), worst setup slack | +355.2 ps, 40,820 cells, 4,748.3 um2 | `make synth UNIT=sec_train` |
+| sec_timing, worst setup slack | +883.4 ps, 9,142 cells, 1,100.7 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,524.2 ps, 43,254 cells, 5,694.4 um2 | `make synth UNIT=sec_diag` |
 | sec_thp (precoder) at full size, worst setup slack | +480.4 ps, 145,325 cells, 17,615 um2 | `make synth UNIT=sec_thp` |
 | sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +142.0 ps, 106,871 cells, 13,567.9 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
@@ -330,9 +333,9 @@ specification.
 | sec_adapt_group at full size with the step rule's scaled steps (RULE 1), worst setup slack | +542.7 ps, 30,811 cells, 3,504.9 um2 | `make synth UNIT=sec_adapt_group PARAMS="-set RULE=1"` |
 | sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
-| sec_csr (DFE build), worst setup slack | +1,068.1 ps, 15,687 cells, 2,134.5 um2 | `make synth UNIT=sec_csr` |
-| sec_adapt at its layout sizes (two victim pairs adapted), worst setup slack | +1,013.5 ps, 35,414 cells, 4,413.2 um2 | `make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set FEXT_TAPS=6 -set FFE_TAPS=12 -set FFE_PRE=8 -set DFE_TAPS=8 -set VICTIMS=2"` |
-| sec_train at its layout sizes (three pair monitors), worst setup slack | +350.2 ps, 31,397 cells, 3,648.3 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
+| sec_csr (DFE build), worst setup slack | +1,040.0 ps, 16,397 cells, 2,223.6 um2 | `make synth UNIT=sec_csr` |
+| sec_adapt at its layout sizes (one victim pair adapted), worst setup slack | 24,341 cells after synthesis in `make pnr UNIT=sec_adapt`, laid out below; two victim pairs synthesize to 42,072 cells | `make pnr UNIT=sec_adapt` |
+| sec_train at its layout sizes (three pair monitors), worst setup slack | +318.1 ps, 31,653 cells, 3,689.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
 | sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +894.7 ps, 30,635 cells, 3,677.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
 | sec_txhist, DFE build, at its layout sizes (lags 0 to 15), worst setup slack | +1,229.2 ps, 30,081 cells | `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set LAG_BITS=4"` |
 | sec_ingress, worst setup slack | +1,073.0 ps, 11,919 cells, 1,548.4 um2 | `make synth UNIT=sec_ingress` |
@@ -415,10 +418,12 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the cold transient as averaging time and leaves out the loss of sign-error
   LMS, so it is the looser of the two. The reduced-size `model_startup`
   still fails on that case only. The THP build's full-size figures under
-  Measured results come from `make startup-acceptance-thp`. The only RTL
-  start-up at full size is the linked mid-cable run at 400 MBd
-  (`top_link_mid_400_full`), which measures no cancellation and was last
-  run with the reset values before these.
+  Measured results come from `make startup-acceptance-thp`. The RTL's own
+  figure at full size comes from the linked mid-cable run at 400 MBd
+  (`make startup-rtl-full`): 42.1 to 43.9 dB on the master and 40.5 to
+  43.1 dB on the slave, read 50,000 to 78,160 beats into TRACK, where the
+  model's master reaches 41.5 to 42.2 dB at 300,000 symbols. No other cable
+  or rate has been run at full size in the RTL.
 - With the echo set from our own transmit level through 10 dB of front-end
   rejection, the frozen MMSE set of the long cable at 400 MBd measures
   25.20 dB against its 26.34 dB prediction, with 5,258 symbol errors
@@ -429,11 +434,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the master's start-up ends with its equalizers settled on wrong decisions,
   as in the model's own start-up there, so most decisions are wrong in TRACK
   (`top_link_long_400`, `top_link_thp_long_400`). The full-size
-  `top_link_mid_400_full` reaches TRACK on both ports at beat 180,745, the
-  slave locked 158 beats into TRACK with its phase 0 codes from its start,
-  and both traces exact against the model, but 8 of 8,192 master decisions
-  and 15 of 8,192 slave decisions in the last 2,048 beats are wrong, where
-  the link tests allow 1 % per pair and a clean TRACK would have none.
+  `top_link_mid_400_full` reaches TRACK on both ports at beat 246,281 with
+  the slave locked 158 beats in, 0 of 8,192 master and 1 of 8,192 slave
+  decisions wrong in the last 2,048 beats, both traces exact against the
+  model.
 - With the reset `FFE_HOLD` a slave keeps its phase still in EQUALIZE
   until the eye has been open for 4,096 decisions in a row, and its first
   precursor is held from the first decision the loop takes. Starts 33 codes
@@ -572,33 +576,30 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   dB of cancellation and an SNR of 24.6 to 25.2 dB against an MMSE bound of
   26.3 to 27.2 dB, so that case misses both targets in the twin as well.
 - In the THP build the reset `LOCK_MSE` and `MSE_DIV_THRESH` (0.297 level
-  squared) do not separate a lost loop from a healthy long cable with any
-  margin. A healthy long cable at 400 MBd runs at 0.22 to 0.24
-  (`top_thp_track_long_400`, where `STATUS.LOCK` still reads low 5 times),
-  and a loop that cannot follow a far end at 2,500 ppm runs at 0.27 to
-  0.30 with the reset values, so lock comes back and the MSE count never
-  reaches `DIV_COUNT` (`top_thp_track_fast_2500_400`). A threshold on the
-  folded error alone cannot catch a lost THP loop, and another sign of it
-  is needed.
-- In the THP build lock can come back on a lost loop
-  (`top_thp_track_lock_loss`). The folded MSE of a loop that has lost its
-  line hovers near 1/3 level squared, and the reset `LOCK_MSE` of 0.297
-  leaves it little margin, so it dips under the threshold now and then. The
-  MSE term drops lock without clearing the lock count, so lock returns the
-  moment it does, and `STATUS.LOCK` reads 1 again 2,488 beats after the far
-  end turned to -2,500 ppm. The MSE count still ends TRACK 6,632 beats after
-  the loss and the retrain completes. Clearing the lock count whenever the
-  MSE term fails would give the term the hysteresis it lacks.
+  squared) leave little margin between a healthy long cable and a lost
+  loop. A healthy long cable at 400 MBd runs at 0.22 to 0.25
+  (`top_thp_track_long_400`, where `STATUS.LOCK` still reads low 5 times on
+  the way), and a loop that cannot follow a far end at 2,500 ppm at 0.27 to
+  0.32. Because an MSE at or above `LOCK_MSE` restarts the lock wait, lock
+  no longer comes back in the moments a lost loop's MSE dips under it, and
+  the lost-loop tests at 2,500 ppm pass (`top_thp_track_lock_loss`,
+  `top_thp_track_fast_2500_400`). The folded error carries nothing else that
+  tells the two apart.
 - In the THP build a slave tracking the mid-cable set does not come back
   from a phase step of +20 codes (`top_thp_track_phase_step`). Steps of +8
-  and -8 codes return to the old position with no symbol errors, but within
-  40 decisions of the +20 step the folded slicer error rises from 0.04 to
-  0.33 level squared, the MSE of random decisions, so the loop has nothing
-  to follow and walks on until the testbench stops it at 65 codes.
-  `STATUS.LOCK` now falls there on the MSE term, and the lock limit or the
-  MSE count would end TRACK. A detector weighted with the rebuilt partner
-  symbol in place of u fails the step the same way, so the detector is not
-  the cause. The DFE build passes the same steps (`top_track_phase_step`).
+  and -8 codes return with no symbol errors. After the +20 step the phase
+  stays between 18 and 23 codes with 58 % of the decisions wrong, and the
+  model shows the same. With the loaded set both builds close the eye near
+  10 codes, but beyond about 11 codes the modulo slicer folds the error
+  evenly over one level (0.33 level squared), so the Mueller-Muller average
+  is zero (-0.3 against -11.7 at 8 codes, summed over the pairs) and of the
+  wrong sign from 12 to 16 codes, while the DFE build's detector keeps its
+  sign out to 40 codes. In a float loop with the equalizers frozen the THP
+  loop returns from steps up to about +10 and -12 codes and the DFE loop
+  from 40. Weighting the detector with the partner symbol or freezing
+  adaptation does not help, because the folded error itself carries no
+  timing. Past that reach only a retrain recovers, and the MSE count did
+  not end TRACK within the 12,400 beats the test waits before its -20 step.
 - The THP build's whole-block synthesis has not finished. Two runs were
   killed when the machine ran out of memory, and a third was stopped after
   100 minutes, still in ABC, to free memory for the tests beside a layout.
