@@ -396,8 +396,22 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 `make test` without failing it.
 
 - The full-size start-up misses 45 dB of cancellation on every case but
-  the long cable at 200 MBd (`make startup-acceptance`, figures under
-  Measured results). The echo and NEXT steps now follow the weighted
+  the long cable at 200 MBd, in both builds. The misses at 400,000 symbols,
+  each as model / float twin with the exact step rule / weighted
+  least-squares bound, are:
+
+  | Case | DFE build (`make startup-acceptance`) | THP build (`make startup-acceptance-thp`) |
+  | --- | --- | --- |
+  | short, 400 MBd | 40.4 to 41.6 / 41.5 to 42.8 / 47.0 to 47.7 dB | 40.6 to 41.2 / 41.1 to 42.4 / 46.9 to 47.6 dB |
+  | short, 200 MBd | 40.7 to 41.2 / 41.4 to 42.3 / 46.6 to 47.3 dB | 40.1 to 41.1 / 41.1 to 42.2 / 46.5 to 47.2 dB |
+  | mid, 400 MBd | 43.6 to 44.8 / 44.0 to 45.8 / 51.2 to 51.9 dB | 43.6 to 45.0 / 44.3 to 46.0 / 51.1 to 51.9 dB |
+  | mid, 200 MBd | 43.4 / 43.5 to 44.4 / 49.9 to 50.5 dB | 43.1 to 43.8 / 43.7 to 44.3 / 49.9 to 50.4 dB |
+  | long, 400 MBd | 37.4 to 37.9 / 37.1 to 39.9 / 53.2 to 53.9 dB, 30 % of TRACK decisions wrong | model ends in `DIVERGE` and retrains twice; twin 38.7 to 42.1, bound 53.4 to 54.1 dB; SNR 22.4 to 23.8 dB against 24.6 to 25.2 in the twin |
+
+  The RTL at full size, mid cable at 400 MBd, reaches 42.1 to 43.9 dB on
+  the master and 40.5 to 43.1 on the slave about 300,000 symbols in
+  (`make startup-rtl-full`). Every other case keeps its SNR within 0.5 dB of
+  the twin. The echo and NEXT steps now follow the weighted
   least-squares rate (`STEP_RULE`), and the reset `FFE_INIT` of 0.25 opens
   the PAM2 eye of the long cable at 400 MBd, where the old 0.156 let the
   first DFE tap run away. The model gains up to about 1 dB over the step
