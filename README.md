@@ -483,13 +483,16 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   DFE build it loses lock 454 beats into TRACK, at 48 and 56 codes late it
   never locks (385 to 494 and 810 to 1,023 wrong per pair), and the THP slave gets up to 26 wrong per pair at 40
   codes late and 46 to 101 at 48. Half a symbol late (`top_link_late`,
-  `top_link_thp_late`) the slave fails its EQUALIZE check while the master
-  passes it. In the THP build the master then restarts only at the end of
-  EXCHANGE, 8,192 beats later, after which every CANCEL check of both ports
-  fails because their turns overlap, so a slave that restarts alone does
-  not train again, whatever phase it restarts from. In the DFE build the
-  master stays in TRACK when the slave restarts, and what the slave's second
-  start-up does against it has not been run.
+  `top_link_thp_late`, run with a 400,000-beat limit) both ports pass
+  EQUALIZE and enter TRACK together without a restart. The DFE build's
+  slave never locks in the 8,298 TRACK cycles run (sampling at 58 codes,
+  its phase moved 6 codes) and 369 to 658 of 2,048 of its decisions per
+  pair are wrong. The THP build's slave locks 158 beats into TRACK, but 34
+  and 33 of 2,048 decisions on two pairs are wrong, above the 1 % bound. A
+  slave that fails a check alone restarts alone, because `retrain_req`
+  only goes to the PCS and neither port restarts on the partner's request.
+  In the THP build the two start-ups are then out of step, so a one-sided
+  restart does not train again there.
 - Two linked ports whose clocks are 100 ppm apart from reset
   (`top_link_ppm`, `_m100`, `_200`, `_m100_200` and the same four as
   `top_link_thp_ppm`) fail in both builds at both rates. The link
