@@ -300,7 +300,7 @@ specification.
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
-| Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` through the four +100 ppm intervals of 8,192 beats, the sampling position inside a 4-code range throughout; `LOCK_LOST` set 444 beats after the offset turns to -50 ppm and again in each later interval (fails, known issue); 13 to 47 symbol errors per 32,768 decisions from the noise, printed with no bound | `make test` (`top_track_drift_long`) |
+| Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` through the four +100 ppm intervals of 8,192 beats, the sampling position inside a 4-code range throughout; `STATUS.LOCK` falls once, 444 beats after the offset turns to -50 ppm, on one decision outside the detector gate (fails, known issue); 13 to 47 symbol errors per 32,768 decisions from the noise, printed with no bound | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,165 of 1,165 lines, 646 of 648 branches | `make COVERAGE=1 test`, `make coverage` |
@@ -575,16 +575,19 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
-- With the reset `FFE_INIT` of 0.25 the long noisy drift run loses lock when its offset turns
-  from +100 to -50 ppm (`top_track_drift_long`): `LOCK_LOST` is set 444
-  beats later and again in each later interval, while the sampling
-  position stays within 2 codes of its target and the MSE ends at 0.12 to
-  0.13 level squared. The test passes with `FFE_INIT` at 0.156 and the
-  step rule on, and fails with the step rule off and 0.25. The loaded set
-  replaces the FFE of the short start-up, so `FFE_INIT` moves only the
-  test's timeline (its wait for the MSE to settle takes 4,418 beats instead
-  of 4,082), which suggests a lock window that is marginal at the offset
-  change. The cause has not been found.
+- The long noisy drift run (`top_track_drift_long`), which passed before
+  the reset `FFE_INIT` became 0.25, loses lock once, about 444 beats after
+  its offset turns to -50 ppm. A single decision on the noisy line falls
+  outside the detector's gate of two levels, and that closed eye restarts
+  the lock wait in TRACK, so `STATUS.LOCK` falls on a healthy line. The
+  detector average (197 against a window of 512), the frequency term (110
+  against 8,192) and the MSE (0.12 to 0.13 against 0.5) stay inside their
+  limits. With `FFE_INIT` at 0.156 the same noise lands at other points of
+  the shifted timeline and lock holds. So one noisy decision in TRACK is
+  enough to drop lock, about once in 65,000 locked beats at this noise,
+  and a closed eye in TRACK should count only after a run of them. That
+  change is not made yet. `LOCK_LOST` in the later intervals is the same
+  sticky bit, which the test does not clear between intervals.
 - In the THP build's full-size start-up on the long cable at 400 MBd the
   PAM2 eye now opens, but the model's TRACK MSE sits above the THP reset
   `MSE_DIV_THRESH` of 0.297 level squared (SNR 22.4 to 23.8 dB), so TRACK
