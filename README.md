@@ -575,6 +575,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
+- `top_track_step_after_cancel` passed before an MSE at or above
+  `LOCK_MSE` restarted the lock wait, and fails since. Its cause has not
+  been read yet, and it is listed as a regression to fix.
 - The long noisy drift run (`top_track_drift_long`), which passed before
   the reset `FFE_INIT` became 0.25, loses lock once, about 444 beats after
   its offset turns to -50 ppm. A single decision on the noisy line falls
