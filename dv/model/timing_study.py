@@ -66,14 +66,15 @@ def fold(y):
     return unfolded, y - unfolded
 
 
-def dfe_slice(y, q):
-    """The DFE build on the same cable: feedback on its own saturated decisions."""
+def dfe_slice(y, q, top=TOP_LEVEL):
+    """The DFE build on the same cable: feedback on its own decisions, which
+    saturate at top (15, or 79 for a slicer as unbounded as the modulo one)."""
     decided = np.zeros(y.size)
     error = np.zeros(y.size)
     for m in range(y.size):
         span = min(m, q.size)
         soft = y[m] - (np.dot(q[:span], decided[m - 1::-1][:span]) if span else 0.0)
-        decided[m] = np.clip(2 * np.floor(soft / 2) + 1, -TOP_LEVEL, TOP_LEVEL)
+        decided[m] = np.clip(2 * np.floor(soft / 2) + 1, -top, top)
         error[m] = soft - decided[m]
     return decided, error
 
@@ -90,7 +91,8 @@ def mueller_muller(d, w):
 def scurve(line, theta, count, seed=1):
     """Mean detector outputs in level squared, summed over the pairs, and the share of wrong levels."""
     rng = np.random.default_rng(seed)
-    sums = dict.fromkeys(("u", "precursor", "rebuilt", "edge", "dfe", "dfe_outer"), 0.0)
+    sums = dict.fromkeys(("u", "precursor", "rebuilt", "edge", "decided_edge", "dfe", "dfe_outer",
+                          "dfe_unbounded"), 0.0)
     wrong = 0.0
     for p in range(PAIRS):
         levels = 2.0 * rng.integers(0, 16, count) - TOP_LEVEL
@@ -110,6 +112,13 @@ def scurve(line, theta, count, seed=1):
         sums["rebuilt"] += np.mean(mueller_muller(d, rebuilt)[keep])
         sums["edge"] += np.mean(mueller_muller(e, v_soft)[keep])
 
+        # The same edge on y less the feedback of the partner's sequence
+        # rebuilt from our decisions, as the FEXT operand is formed
+        folded = decided - MODULO * np.floor((decided + MODULO / 2) / MODULO)
+        w, _ = precode(folded, line.q[p])
+        r = y - lfilter(np.concatenate(([0.0], line.q[p])), [1.0], w)
+        sums["decided_edge"] += np.mean(mueller_muller(edge_error(r), r)[keep])
+
         x = np.convolve(levels, line.response(p, theta))[:count] + noise
         y = np.convolve(x, line.ffe[p])[:count][line.lag:]
         decided, d = dfe_slice(y, line.q[p])
@@ -117,6 +126,8 @@ def scurve(line, theta, count, seed=1):
         outer = (np.abs(decided[SETTLE + 1:]) == TOP_LEVEL) | (np.abs(decided[SETTLE:-1]) == TOP_LEVEL)
         sums["dfe"] += np.mean(terms)
         sums["dfe_outer"] += np.sum(np.where(outer, terms, 0.0)) / terms.size
+        decided, d = dfe_slice(y, line.q[p], TOP_LEVEL + FOLD_LIMIT * int(MODULO))
+        sums["dfe_unbounded"] += np.mean(mueller_muller(d, decided)[keep])
     return sums, wrong
 
 
@@ -201,7 +212,8 @@ def main(argv=None):
 
     if args.what == "scurve":
         print(f"{args.cable} {args.rate} MBd, mean z in level squared over the pairs, frozen equalizers")
-        print("code  wrong      u  precursor  rebuilt    edge     dfe  dfe_outer")
+        print("code  wrong  " + "  ".join(f"{k:>7.7}" for k in ("u", "precursor", "rebuilt", "edge", "decided_edge",
+                                                                 "dfe", "dfe_outer", "dfe_unbounded")))
         for theta in (-40, -32, -24, -20, -16, -12, -8, -4, 0, 4, 8, 12, 14, 16, 18, 20, 24, 32, 40):
             sums, wrong = scurve(line, theta, args.count)
             print(f"{theta:+4d}  {wrong:5.3f}  " + "  ".join(f"{sums[k]:+7.2f}" for k in sums))
