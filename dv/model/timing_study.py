@@ -1,6 +1,7 @@
 """Float study of the THP build's phase detector far from the optimum.
 
 Usage: python3 -m dv.model.timing_study [scurve|step] [--cable mid] [--rate 400]
+       python3 -m dv.model.timing_study trace TRACE --partner PARTNER_FILE
 """
 
 import argparse
@@ -197,9 +198,61 @@ def step_run(line, step, beats, edge_shift=None, gated=False, ffe_shift=None, se
     return offsets, wrong
 
 
+def read_partner(path):
+    """Partner precoder taps (tap, pair) in real units from a partner_thp file."""
+    taps = np.zeros((THP_TAPS, PAIRS))
+    with open(path) as lines:
+        for text in lines:
+            if text.strip() and not text.startswith("#"):
+                pair, tap, code = (int(word) for word in text.split())
+                taps[tap - 1, pair] = code / (1 << sec("FB_COEF_FRAC"))
+    return taps
+
+
+def trace_windows(path, partner, window=1024):
+    """z on u and the edge term of a THP run's TRACK decisions, as the model
+    replays its trace, in windows of decisions with phase_code and MSE."""
+    import bisect
+    import io
+
+    from .check import build_from, check, read_trace
+    from .sequencer import TRACK
+
+    trace = read_trace(path)
+    build = build_from(trace, argparse.Namespace())
+    passed, run = check(trace, build, out=io.StringIO())
+    if not passed:
+        print("the trace does not match the model")
+        return 1
+    engine = next(e for e in reversed(run.engines) if any(s == TRACK for _, s in e.timeline))
+    count = engine.decisions
+    rows = slice(engine.pad, engine.pad + count)
+    decided = engine.hat[rows].astype(float)
+    y = engine.z[:count] / (1 << sec("SLICE_FRAC"))
+    d = y - decided
+    v_soft = np.column_stack([lfilter([1.0], np.concatenate(([1.0], partner[:, p])), y[:, p])
+                              for p in range(PAIRS)])
+    e = edge_error(v_soft)
+    on_u = np.concatenate(([0.0], (d[1:] * decided[:-1] - d[:-1] * decided[1:]).sum(axis=1)))
+    edge = np.concatenate(([0.0], (e[1:] * v_soft[:-1] - e[:-1] * v_soft[1:]).sum(axis=1)))
+    cycles = np.array(engine.t0[build.ffe_pre:build.ffe_pre + count]) + 10
+    starts = [cycle for cycle, _ in engine.phases]
+    first = int(np.argmax(engine.track[rows])) + 4 * window
+    print("decisions  phase_code  MSE     z on u   edge")
+    for low in range(first, count - window + 1, window):
+        codes = [engine.phases[bisect.bisect_right(starts, c) - 1][1] for c in cycles[low:low + window:window // 4]]
+        codes = " ".join(f"{c - 128 if c >= 64 else c:+d}" for c in codes)
+        span = slice(low, low + window)
+        print(f"{low:6d}   {codes:>14}  {np.mean(d[span] ** 2):.3f}  {on_u[span].mean():+7.2f}  "
+              f"{edge[span].mean():+7.3f}")
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="S-curves and phase steps of the THP detector in float.")
-    parser.add_argument("what", choices=("scurve", "step"))
+    parser.add_argument("what", choices=("scurve", "step", "trace"))
+    parser.add_argument("trace", nargs="?")
+    parser.add_argument("--partner")
     parser.add_argument("--cable", default="mid")
     parser.add_argument("--rate", type=int, default=400)
     parser.add_argument("--count", type=int, default=40000)
@@ -208,6 +261,10 @@ def main(argv=None):
     parser.add_argument("--gated", action="store_true")
     parser.add_argument("--ffe-shift", type=int)
     args = parser.parse_args(argv)
+    if args.what == "trace":
+        if not args.trace or not args.partner:
+            parser.error("trace needs TRACE and --partner")
+        return trace_windows(args.trace, read_partner(args.partner))
     line = Line(args.cable, args.rate)
 
     if args.what == "scurve":
