@@ -310,7 +310,7 @@ specification.
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
-| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after the +20 step the phase stays at 18 to 23 codes with 4,750 of 8,192 decisions wrong and lock never returns, and the MSE count does not end TRACK within the 12,400 beats before the -20 step, which brings the phase back to 0 (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
+| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after the +20 step the phase stays at 18 to 21 codes with 4,750 of 8,192 decisions wrong and lock never returns, and the MSE count does not end TRACK within the 12,400 beats before the -20 step, which brings the phase back to 0 (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
 | THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 2,288 beats after the offset and never 1 again in TRACK, TRACK left 6,728 beats after it (MSE count) and TRACK again 27,358 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
@@ -611,18 +611,30 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - In the THP build a slave tracking the mid-cable set does not come back
   from a phase step of +20 codes (`top_thp_track_phase_step`). Steps of +8
   and -8 codes return with no symbol errors. After the +20 step the phase
-  stays between 18 and 23 codes with 58 % of the decisions wrong, and the
-  model shows the same. With the loaded set both builds close the eye near
-  10 codes, but beyond about 11 codes the modulo slicer folds the error
-  evenly over one level (0.33 level squared), so the Mueller-Muller average
-  is zero (-0.3 against -11.7 at 8 codes, summed over the pairs) and of the
-  wrong sign from 12 to 16 codes, while the DFE build's detector keeps its
-  sign out to 40 codes. In a float loop with the equalizers frozen the THP
-  loop returns from steps up to about +10 and -12 codes and the DFE loop
-  from 40. Weighting the detector with the partner symbol or freezing
-  adaptation does not help, because the folded error itself carries no
-  timing. Past that reach only a retrain recovers, and the MSE count did
-  not end TRACK within the 12,400 beats the test waits before its -20 step.
+  stays between 18 and 21 codes with 4,750 of 8,192 decisions wrong and lock
+  never returns, and the model shows the same. The modulo slicer decides on
+  every odd level out to 79, so once the interference spreads over more than
+  a level (past about 11 codes) its error depends on the interference alone
+  and the detector has no timing however it is weighted. With the
+  equalizers frozen at 14 codes it averages +2.9 level squared on u, +0.2
+  on the precursor term alone and +1.3 with the rebuilt partner symbol, all
+  of the wrong sign. The DFE build keeps its sign to 40 codes only through
+  its outer levels (-1.5 of -2.1 level squared at 20 codes), and given the
+  same unbounded lattice it loses it too. A term on a linear estimate of the
+  partner's precoded value, whose range ends at 16 levels either way, keeps
+  its sign from 4 to 40 codes on every cable, and a float loop that adds it
+  while the MSE is above `LOCK_MSE` returns from both 20-code steps in 2,500
+  to 3,500 beats on the mid cable (`python3 -m dv.model.timing_study`). It
+  needs a soft recursion over the partner's set on every pair and is not in
+  the RTL. Past the detector's reach only a retrain recovers, and the MSE
+  count did not end TRACK within the 12,400 beats the test waits before its
+  -20 step.
+- The loaded-set THP tracking tests precode the far end with the cable's
+  stored partner set (first tap near 0.67), while the block's training
+  feedback set, which is read-only, keeps what the short start-up before the
+  load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
+  line signal therefore runs on a set that is not the partner's in those
+  tests. How much this costs them has not been measured.
 - The THP build's whole-block synthesis has not finished. Two runs were
   killed when the machine ran out of memory, and a third was stopped after
   100 minutes, still in ABC, to free memory for the tests beside a layout.
