@@ -342,7 +342,7 @@ specification.
 | sec_txhist at full size, worst setup slack | +1,146.0 ps, 104,739 cells, 12,309.2 um2 (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
-| Whole block, THP build, place-and-route sizes, worst setup slack, measured before this release's changes | +318.3 ps, 861,720 cells, 107,537 um2 (`CTRL.RATE` register to the modulo slicer's `z2_reg`) | `make synth-top BUILD_KIND=thp` |
+| Whole block, THP build, place-and-route sizes, worst setup slack | +295.1 ps, 1,086,595 cells, 135,666.5 um2 (modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 7 min and 4.7 GB with four test builds beside it | `make synth-top BUILD_KIND=thp` |
 | Whole block, DFE build, place-and-route sizes, worst setup slack | +336.0 ps, 667,637 cells, 85,143.2 um2 (slicer decision history to the DFE tap 1 lane's `z1_reg`), 1 h 44 min and 3.1 GB with layouts and tests beside it, from the RTL before the THP build's FEXT rebuild was wired | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
@@ -635,11 +635,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- The THP build's whole-block synthesis has not finished. Two runs were
-  killed when the machine ran out of memory, and a third was stopped after
-  100 minutes, still in ABC, to free memory for the tests beside a layout.
-  Its row predates this release's changes, and the gate-level runs cover
-  the DFE build only.
+- The gate-level runs cover the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
 - The first decisions after `reset` come from unreset chain registers, so
