@@ -251,7 +251,11 @@ task automatic test_track_step_after_cancel(string name, int codes);
   swap_request(`SEC_SWAP_RX);
   swap_wait_done();
   // The eye gate lets few EQUALIZE decisions through, so lock may wait for
-  // SEC_TIMING_LOCK_WAIT decisions in a row taken in TRACK
+  // SEC_TIMING_LOCK_WAIT decisions in a row taken in TRACK. The wait counts
+  // only once every MSE is below LOCK_MSE, and the MSE average still holds
+  // the error of the unequalized EQUALIZE (30 level squared or more) when
+  // the set comes in, so the lock window starts when it has fallen.
+  mse_settle_wait();
   phase_watch_start();
   lock_hold(2 * STEP_SPAN, STEP_SPAN + TRACK_SETTLE, "TRACK", lock_beats);
   phase_report("TRACK");
