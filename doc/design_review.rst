@@ -499,4 +499,23 @@ yet, and the row stays open until that test passes.
        count as a closed eye does, so lock needs the MSE under the threshold
        for the whole lock wait. Reset values unchanged.
      - ``top_thp_track_lock_loss``, ``top_thp_track_fast_2500_400``,
-       ``timing_mse_400``, ``timing_thp_mse_400``, mutant m097
+       ``timing_mse_400``, ``timing_thp_mse_400``, mutant m097, and
+       ``top_track_step_after_cancel``, whose lock window now starts once
+       the MSE average has forgotten the unequalized EQUALIZE
+   * - 42
+     - Long TRACK run on the mid cable with raised noise (noise 3,
+       ``top_track_drift_long``). About 444 beats after the far end turned
+       to -50 ppm one decision landed past the detector gate on one pair.
+       The closed eye it left (for that decision and the next) cleared the
+       lock count, so ``STATUS.LOCK`` fell on a healthy line while the
+       average, the frequency term and the MSE stayed well inside their
+       limits.
+     - medium
+     - In TRACK a closed eye counts against lock only from the third in a
+       row (``SEC_TIMING_CLOSED_RUN``). A single outlier closes exactly two.
+       In the spin runs every 2,500 ppm pass still holds a run of three, and
+       EQUALIZE and EXCHANGE are unchanged. The test now clears the sticky
+       ``IRQ_STATUS.LOCK_LOST`` between its intervals.
+     - ``top_track_drift_long``, ``timing_outlier_400``,
+       ``timing_outlier_200``, ``timing_spin_2500_400``,
+       ``timing_spin_2500_200``, ``top_track_fast_2500_400``, mutant m098

@@ -305,6 +305,8 @@ task automatic test_track_drift_long(string name, int intervals, int interval_be
     ffe_peak_check(what);
     report_recent_errors(interval_beats, what, symbol_errors);
     if (interval == intervals / 2 - 1) u_interp.offset_ppm = ppm[1];
+    // LOCK_LOST is sticky, so each interval must report only its own loss
+    lock_lost_clear();
   end
   if (phase_high - phase_low > 16)
     fail($sformatf("sampling position moved over %0d codes", phase_high - phase_low));
