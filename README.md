@@ -575,22 +575,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
-- `top_track_step_after_cancel` passed before an MSE at or above
-  `LOCK_MSE` restarted the lock wait, and fails since. Its cause has not
-  been read yet, and it is listed as a regression to fix.
-- The long noisy drift run (`top_track_drift_long`), which passed before
-  the reset `FFE_INIT` became 0.25, loses lock once, about 444 beats after
-  its offset turns to -50 ppm. A single decision on the noisy line falls
-  outside the detector's gate of two levels, and that closed eye restarts
-  the lock wait in TRACK, so `STATUS.LOCK` falls on a healthy line. The
-  detector average (197 against a window of 512), the frequency term (110
-  against 8,192) and the MSE (0.12 to 0.13 against 0.5) stay inside their
-  limits. With `FFE_INIT` at 0.156 the same noise lands at other points of
-  the shifted timeline and lock holds. So one noisy decision in TRACK is
-  enough to drop lock, about once in 65,000 locked beats at this noise,
-  and a closed eye in TRACK should count only after a run of them. That
-  change is not made yet. `LOCK_LOST` in the later intervals is the same
-  sticky bit, which the test does not clear between intervals.
 - In the THP build's full-size start-up on the long cable at 400 MBd the
   PAM2 eye now opens, but the model's TRACK MSE sits above the THP reset
   `MSE_DIV_THRESH` of 0.297 level squared (SNR 22.4 to 23.8 dB), so TRACK
