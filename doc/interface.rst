@@ -1558,17 +1558,19 @@ slides its main tap into the precursor taps, with the loop following.
 So, with ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` set (the reset
 values), the loop keeps the phase still in EQUALIZE until the eye has been
 open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row after the gain gears
-(see `Phase detector`_). Every FFE tap adapts freely until then, at the start phase,
-and the hold takes the tap's own value at the first decision the loop
+(see `Phase detector`_). Every FFE tap adapts freely until then, at the
+start phase or, with a frequency offset, at the phase that the integral term
+turns, and the hold takes the tap's own value at the first decision the loop
 takes. The phase then moves only as far as the held tap allows. Every eye
 counts as closed in the gain gears, so the wait starts only after them and
 the hold never takes the zero that INIT leaves in the precursor while only
 the main tap adapts. With
 ``SOURCE`` clear the tap is held from the first cycle of EQUALIZE and with
 ``ENABLE`` clear it is never held, so there is nothing to wait for, and the
-loop moves the phase from the first open eye after the gain gears. That also lets it follow a
-frequency offset from the start, where the wait would let the phase drift
-(about 52 codes over 4,096 symbols at 100 ppm).
+loop moves the phase from the first open eye after the gain gears. Without
+the integral term during the wait, a slave at 100 ppm would see its phase
+drift about 52 codes over 4,096 symbols, and its eye would not stay open for
+the wait.
 
 The loop has settled in cycle t, written settled(t), if in some cycle V
 before t the loop took a decision or the open count E (see `Phase
@@ -1762,11 +1764,22 @@ open. At the end of U, if run(U) holds, decision n sets E to
 it is closed, in every state. In EQUALIZE, while ``FFE_HOLD.ENABLE`` and
 ``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
 only if settled(U) holds (see `Which classes run`_) or E reads 4096 in U.
-Until then the decision is judged but not taken. It updates S, C and E
-as a taken one would (see `Lock detector`_) but leaves P, T and I alone.
-So a slave whose eye first opens in beat n keeps its phase to beat
-n + 4096 at the earliest, and any closed eye on the way restarts the wait.
-EXCHANGE and TRACK take every decision they judge.
+Until then the decision is judged and acquired but not taken. It updates
+S, C and E as a taken one would (see `Lock detector`_), and I, T and P as
+`Loop filter and phase accumulator`_ gives for an acquired decision, which
+moves the phase by the integral term alone. So a slave whose eye first
+opens in beat n takes no proportional step before beat n + 4096, and any
+closed eye on the way restarts the wait. EXCHANGE and TRACK take every
+decision they judge.
+
+We acquire during the wait because of the frequency offset. While the
+phase slides, the free FFE follows it with a lag, so z averages well away
+from zero in the direction the loop must turn. At 100 ppm on the mid cable
+the open eyes of EQUALIZE average about -1,500 to -6,000 before the loop
+moves, against -140 to +40 at 0 ppm. Integrating it brings T to the offset
+within a few thousand symbols, the slide stops, and the eye then stays open
+for the wait. A proportional step would instead move the phase that the FFE
+is converging on, which is what the wait is there to avoid.
 
 The gain gears keep the loop still because the eye of a short cable can
 open on the main tap alone, before the other FFE taps have moved. A wait
@@ -1797,13 +1810,16 @@ The loop keeps the phase accumulator P (24 bits, unsigned), the integrator I
 filter in cycle ``U = T0(n + 8) + SEC_TIMING_UPDATE`` (16). If run(U) holds,
 the loop judges the decision, unless the state is EQUALIZE or EXCHANGE and
 its eye is closed, and takes it unless the state is EQUALIZE and the loop is
-still settling (see `Phase detector`_). At the end of a U that takes
-decision n::
+still settling (see `Phase detector`_), in which case it acquires it. At the
+end of a U that takes decision n::
 
     prop = round(z(n) * 2^(9 - KP_SHIFT)) mod 2^24
     P   <- (P + prop + T) mod 2^24
     T   <- round(I * 2^(9 - KI_SHIFT)) mod 2^24
     I   <- sat32(I + z(n))
+
+An acquired decision updates T and I the same way and sets
+P <- (P + T) mod 2^24, with no proportional term.
 
 Each right-hand side uses the values held in U, so the T that decision n adds
 was formed from the integrator as it stood one taken decision earlier. A

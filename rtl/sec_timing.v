@@ -247,6 +247,12 @@ module sec_timing #(
   wire open_full = (open_count_reg == LOCK_WAIT);
   wire take = judge && (train_state != ST_EQUALIZE || !cfg_hold_live || settle_done_reg || open_full);
 
+  // While the phase waits, an open eye still turns the integrator and the
+  // phase moves by the integral term alone. The free FFE lags a sliding phase,
+  // which biases the detector, so the slave picks up the frequency before the
+  // hold is taken and the eye can then stay open for the wait.
+  wire acquire = judge && !take;
+
   always @(posedge clk) begin
     if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
     else if (loop_valid_reg && !eye_counted) open_count_reg <= {COUNT_W{1'b0}};
@@ -268,8 +274,8 @@ module sec_timing #(
     if (!run) begin
       integral_next   = {ACC_W{1'b0}};
       integrator_next = {INT_W{1'b0}};
-    end else if (take) begin
-      phase_next = phase_reg + prop_reg + integral_reg;
+    end else if (take || acquire) begin
+      phase_next = phase_reg + (take ? prop_reg : {ACC_W{1'b0}}) + integral_reg;
       integral_next = scale_round(integrator_reg, cfg_ki_shift);
       integrator_next = integrator_over ? integrator_limit : integrator_sum[INT_W-1:0];
       ovf_next = integrator_over;

@@ -684,8 +684,8 @@ def timing_loop_case(out):
         loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, quiet=False)
     expect(not loop.lock and loop.count == 0, "the count ran with Q low")
 
-    # EQUALIZE holds the phase for 4096 open eyes in a row while S and C count,
-    # and the next open eye moves it and claims lock in the same cycle
+    # EQUALIZE keeps the proportional step back for 4096 open eyes in a row while S, C and the
+    # integrator run, and the next open eye takes it and claims lock in the same cycle
     loop = TimingLoop()
     for _ in range(100):
         loop.end_of_cycle(True, False, 0, 256, 64, 8, 16, equalize=True)
@@ -694,13 +694,16 @@ def timing_loop_case(out):
            "a closed eye in EQUALIZE must restart the settling")
     for _ in range(4096):
         loop.end_of_cycle(True, False, 0, 256, 64, 8, 16, equalize=True)
-    expect((loop.accumulator, loop.integrator, loop.integral) == (0, 0, 0),
-           "the phase moved before 4096 open eyes in a row")
+    # all 4196 open eyes are acquired: I gains 64, T becomes round(64 (k - 1) / 128) = floor(k / 2)
+    # after decision k, and P gains the T from before, so P = 2 * (0 + 1 + ... + 2097), with no prop
+    expect((loop.accumulator, loop.integrator, loop.integral) == (2097 * 2098, 64 * 4196, 2098),
+           f"acquisition over 4096 open eyes gives P {loop.accumulator}, I {loop.integrator}, T {loop.integral}")
     expect(loop.count == 4096 and loop.open_count == 4096 and not loop.settled and not loop.lock,
            f"count {loop.count} and open count {loop.open_count} after 4096 open eyes")
     loop.end_of_cycle(True, False, 0, 256, 64, 8, 16, equalize=True)
-    expect(loop.accumulator == 128 and loop.integrator == 64 and loop.settled and loop.lock,
-           "the first decision after the settling must move the phase, settle the loop and find lock")
+    expect(loop.accumulator == 2097 * 2098 + 128 + 2098 and loop.integrator == 64 * 4197 and loop.settled
+           and loop.lock, "the first decision after the settling must take the proportional step, settle the "
+           "loop and find lock")
     loop.end_of_cycle(False, False, 0, 256, None)
     expect(not loop.settled and loop.open_count == 0, "a stop of the loop must clear the settling")
 

@@ -97,8 +97,11 @@ class TimingLoop:
         saturated = False
         full = self.open_count == LOCK_WAIT
         take = running and z is not None and (not equalize or self.settled or full)
-        if take:
-            accumulator = (self.accumulator + scaled(z, kp_shift) + self.integral) % ACC_MOD
+        # while settling, an open eye turns the integrator and moves the phase by the integral term only
+        acquire = running and z is not None and not take
+        if take or acquire:
+            proportional = scaled(z, kp_shift) if take else 0
+            accumulator = (self.accumulator + proportional + self.integral) % ACC_MOD
             self.integral = scaled(self.integrator, ki_shift)
             total = self.integrator + z
             self.integrator = min(max(total, INT_MIN), INT_MAX)

@@ -15,6 +15,7 @@ module sec_timing_chk #(
     input logic [              `SEC_GEAR_W-1:0] cfg_gain_gears,
     input logic                                 judge,
     input logic                                 take,
+    input logic                                 acquire,
     input logic                                 closed,
     input logic                                 restart_shift,
     input logic                                 mse_small,
@@ -26,6 +27,7 @@ module sec_timing_chk #(
     input logic                                 in_window,
     input logic [                         12:0] count,
     input logic [                         12:0] open_count,
+    input logic [        `SEC_TIMING_ACC_W-1:0] phase,
     input logic [             `SEC_PHASE_W-1:0] phase_code,
     input logic                                 timing_lock,
     input logic                                 lock_lost,
@@ -60,11 +62,12 @@ module sec_timing_chk #(
       cfg_phase_master
   ));
 
-  // Only a decision taken, or a slave's restart after EQUALIZE, moves the phase
+  // Only a decision taken or acquired, or a slave's restart after EQUALIZE,
+  // moves the phase
   logic outside_still, taken_still, moved;
   logic [`SEC_PHASE_W-1:0] half;
   assign outside_still = !cfg_master && !run && !restart_shift;
-  assign taken_still = !cfg_master && !take && !restart_shift;
+  assign taken_still = !cfg_master && !take && !acquire && !restart_shift;
   assign moved = !cfg_master && restart_shift;
   assign half = phase_code + 7'd64;
 
@@ -85,7 +88,7 @@ module sec_timing_chk #(
   assert property (@(posedge clk) disable iff (reset) !run |=> integrator == '0 && count == '0);
 
   a_overflow_on_decision :
-  assert property (@(posedge clk) disable iff (reset) !take |=> !ovf_timing);
+  assert property (@(posedge clk) disable iff (reset) !take && !acquire |=> !ovf_timing);
 
   // Lock
   a_count_limit :
@@ -124,6 +127,19 @@ module sec_timing_chk #(
 
   a_take_judged :
   assert property (@(posedge clk) disable iff (reset) take |-> judge);
+
+  // Frequency acquisition while settling: a judged beat the wait keeps from
+  // being taken moves the phase by the integral term alone
+  a_acquire_settling :
+  assert property (@(posedge clk) disable iff (reset)
+      acquire |-> judge && !take && train_state == `SEC_ST_EQUALIZE && !timing_settled);
+
+  a_acquire_all_held :
+  assert property (@(posedge clk) disable iff (reset) judge && !take |-> acquire);
+
+  a_acquire_integral_only :
+  assert property (@(posedge clk) disable iff (reset)
+      acquire && !restart_shift && !cfg_master |=> phase == $past(phase + integral));
 
   a_held_settling :
   assert property (@(posedge clk) disable iff (reset)
@@ -186,12 +202,12 @@ module sec_timing_chk #(
       ((integrator_exact < INT_LOW) ? INT_LOW[INT_W-1:0] : integrator_exact[INT_W-1:0]);
 
   a_integrator_exact :
-  assert property (@(posedge clk) disable iff (reset) run && take |=> integrator == $past(
+  assert property (@(posedge clk) disable iff (reset) run && (take || acquire) |=> integrator == $past(
       integrator_expected
   ));
   a_integrator_flag :
   assert property (@(posedge clk) disable iff (reset) 1'b1 |=> ovf_timing == $past(
-      run && take && integrator_clips
+      run && (take || acquire) && integrator_clips
   ));
 
   // Lock average: S + z - (S >>> leak), which never wraps
@@ -229,6 +245,7 @@ bind sec_timing sec_timing_chk #(
     .cfg_gain_gears(cfg_gain_gears),
     .judge(judge),
     .take(take),
+    .acquire(acquire),
     .closed(closed),
     .restart_shift(restart_shift),
     .mse_small(mse_small),
@@ -240,6 +257,7 @@ bind sec_timing sec_timing_chk #(
     .in_window(in_window),
     .count(count_reg),
     .open_count(open_count_reg),
+    .phase(phase_reg),
     .phase_code(phase_code),
     .timing_lock(timing_lock),
     .lock_lost(lock_lost),

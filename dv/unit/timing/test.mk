@@ -103,8 +103,8 @@ $(eval $(call TIMING_CLOSED_TEST,acquire_200,89,+rate=1 +ppm=-100 +offset=35 +st
 # The same with the first precursor hold waiting for the loop, where EQUALIZE
 # keeps the phase until 4,096 eyes in a row were open (here the noisy eye
 # keeps it to TRACK) while the offset drifts, so lock may come that much later
-$(eval $(call TIMING_CLOSED_TEST,settle_400,88,+rate=0 +ppm=100 +offset=-30 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +cycles=60000 +hold_live,--lock-within 16096 --min settling=200))
-$(eval $(call TIMING_CLOSED_TEST,settle_200,89,+rate=1 +ppm=-100 +offset=35 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +noise_milli=300 +cycles=120000 +hold_live,--lock-within 16096 --min settling=200))
+$(eval $(call TIMING_CLOSED_TEST,settle_400,88,+rate=0 +ppm=100 +offset=-30 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +cycles=60000 +hold_live,--lock-within 16096 --min settling=200 --min acquired=200))
+$(eval $(call TIMING_CLOSED_TEST,settle_200,89,+rate=1 +ppm=-100 +offset=35 +start_gain_milli=1500 +isi_milli=3000 +settle_beats=1000 +noise_milli=300 +cycles=120000 +hold_live,--lock-within 16096 --min settling=200 --min acquired=200))
 
 # Offsets far past 100 ppm, where lock must never rise. At 1,500 and 2,000 ppm
 # the loop follows and turns the phase by about a fifth of a code a symbol,

@@ -113,7 +113,8 @@ class TimingRef:
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
                       "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0,
-                      "mse_held": 0, "mse_restart": 0, "half_move": 0, "gain_closed": 0}
+                      "mse_held": 0, "mse_restart": 0, "half_move": 0, "gain_closed": 0,
+                      "acquired": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -230,15 +231,16 @@ class TimingRef:
                 self.stats["undefined"] += 1
                 raise UndefinedDetector(f"cycle {self.cycle}: the loop took an undefined z")
             z = beat["z"]
-            if take:
-                phase = (self.phase + beat["prop"] + self.term) % ACC_MOD
-                term = scale_round(self.integrator, inputs.ki)
-                total = self.integrator + z
-                integrator = min(max(total, INT_MIN), INT_MAX)
-                ovf = int(integrator != total)
-                self.stats["taken"] += 1
-                if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
-                    self.stats["wrap"] += 1
+            # a decision held by the settling still turns the integrator, without the proportional step
+            proportional = beat["prop"] if take else 0
+            phase = (self.phase + proportional + self.term) % ACC_MOD
+            term = scale_round(self.integrator, inputs.ki)
+            total = self.integrator + z
+            integrator = min(max(total, INT_MIN), INT_MAX)
+            ovf = int(integrator != total)
+            self.stats["taken" if take else "acquired"] += 1
+            if abs((phase >> FRAC_W) - (self.phase >> FRAC_W)) > (1 << (PHASE_W - 1)):
+                self.stats["wrap"] += 1
             average = self.average + z - (self.average >> LEAK)
             count = min(self.count + 1, WAIT) if inside else 0
             self.stats["outside"] += int(not inside)
