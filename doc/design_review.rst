@@ -476,17 +476,27 @@ yet, and the row stays open until that test passes.
        transmit clock runs free, so by EQUALIZE the partner's symbols have
        slid 13 symbols past the master's sampling, and holding a frequency
        term across a silent turn turns each ppm of error into 8.4 codes.
-     - medium
-     - Not fixed. The linked testbench now lets the offset accumulate for
-       the whole run, and both ports fail their EQUALIZE check at 100 ppm,
-       the master because the slave's transmit slides and the slave because
-       its own eye never stays open long enough for the settling rule while
-       its phase slides. Swapping the turns would not help the slave, so the
-       slave's start must acquire frequency before the settling rule
-       (known issue).
+       In EQUALIZE the slave's free FFE followed the sliding phase with a
+       lag, so its eye was open for only 9,832 of 49,151 decisions and at
+       most 1,524 in a row. The settling wait of 4,096 never ended, the loop
+       never moved, and both ports failed their EQUALIZE check (slave MSE 19
+       to 22, master 127 to 150 level squared) and restarted.
+     - high
+     - While the settling wait keeps the phase in EQUALIZE, every judged
+       decision is acquired. It updates I and T as a taken one does and
+       moves P by T alone, without the proportional step. The lag of the
+       free FFE biases z in the direction the loop must turn (open eyes
+       averaged -1,500 to -6,100 per 4,096 decisions at 100 ppm, against
+       -140 to +40 at 0 ppm), so the phase follows the offset about 1,000
+       symbols after the gain gears. The slave's eye then opens as it does at
+       0 ppm and the wait ends 35,977 beats into EQUALIZE. Its transmit
+       follows the master's clock from there, so the turns keep their order
+       and no frequency is held across a silent turn. At 100 ppm the MSE near
+       the end of EQUALIZE is 0.066 to 0.095 (master) and 0.064 to 0.090
+       (slave) level squared. Reset values unchanged.
      - ``top_link_ppm``, ``top_link_ppm_m100``, ``top_link_ppm_200``,
-       ``top_link_ppm_m100_200`` and their THP twins, all failing (known
-       issues)
+       ``timing_settle_400``, ``timing_settle_200``, ``model_adapt``
+       (timing loop hand figures)
    * - 41
      - THP build, a loop that has lost its line while locked (far end
        turned to -2,500 ppm, or at 2,500 ppm from a loaded set). Its folded
