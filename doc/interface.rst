@@ -1551,12 +1551,12 @@ of their levels come long before the FFE has converged, and a first
 precursor frozen at that point leaves the other taps only a poor constrained
 optimum. On the mid cable at 400 MBd the EQUALIZE MSE then stays near 1.2
 level squared, against 0.2 with the hold taken at lock.
-Nor may the loop move the phase while the tap is free, because the FFE
-follows the phase. A slave that starts sampling 15 codes or more early then
+Nor may the loop take its proportional step while the tap is free, because
+the FFE follows the phase. A slave that starts sampling 15 codes or more early then
 slides its main tap into the precursor taps, with the loop following.
 
 So, with ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` set (the reset
-values), the loop keeps the phase still in EQUALIZE until the eye has been
+values), the loop takes no proportional step in EQUALIZE until the eye has been
 open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row after the gain gears
 (see `Phase detector`_). Every FFE tap adapts freely until then, at the
 start phase or, with a frequency offset, at the phase that the integral term
@@ -1777,8 +1777,8 @@ phase slides, the free FFE follows it with a lag, so z averages well away
 from zero in the direction the loop must turn. At 100 ppm on the mid cable
 the open eyes of EQUALIZE average about -1,500 to -6,000 before the loop
 moves, against -140 to +40 at 0 ppm. Integrating it brings T to the offset
-within a few thousand symbols, the slide stops, and the eye then stays open
-for the wait. A proportional step would instead move the phase that the FFE
+about 1,000 symbols after the gain gears, the slide stops, and the eye then
+opens as it does at 0 ppm and stays open for the wait. A proportional step would instead move the phase that the FFE
 is converging on, which is what the wait is there to avoid.
 
 The gain gears keep the loop still because the eye of a short cable can
@@ -1822,8 +1822,8 @@ An acquired decision updates T and I the same way and sets
 P <- (P + T) mod 2^24, with no proportional term.
 
 Each right-hand side uses the values held in U, so the T that decision n adds
-was formed from the integrator as it stood one taken decision earlier. A
-shift of 9 or less is exact. ``phase_code`` is P[23:17] and shows the step of
+was formed from the integrator as it stood one taken or acquired decision
+earlier. A shift of 9 or less is exact. ``phase_code`` is P[23:17] and shows the step of
 decision n from cycle U + 1.
 
 .. list-table:: Control values as the loop reads them
@@ -1886,8 +1886,8 @@ holds, decision n updates S and C, with A and X as they stand in U::
 In every cycle t with run(t) and not Q(t), C(t + 1) = 0 as well, whether or
 not a decision arrives, and this overrides the update above.
 
-A decision that the settling keeps from moving the phase is judged, so S
-and C run through the settling as if the loop were moving the phase, and
+A decision that the settling keeps from being taken is judged, so S
+and C run through the settling as if the loop were taking it, and
 lock can come at the first decision the loop takes. C never exceeds E, so
 lock never comes before settled.
 

@@ -4,13 +4,14 @@
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
 // phase_code. In EQUALIZE a beat moves the phase only while the eye is open,
 // with every selected pair within two levels of its decisions, and, while the
-// first precursor hold waits for the loop, only once the eye has stayed open
-// for the lock wait. The gain gears of EQUALIZE count as a closed eye. Lock
-// needs a leaky average of the detector that stayed inside LOCK_CFG.WINDOW,
-// with the eye open, for the whole wait and an integral term below the
-// frequency limit, so a loop whose phase keeps turning cannot claim it. Lock
-// also needs every selected pair's MSE below LOCK_MSE, and a slave whose
-// EQUALIZE ends in a restart moves its phase by half a symbol.
+// first precursor hold waits for the loop, by the integral term alone until
+// the eye has stayed open for the lock wait. The gain gears of EQUALIZE count
+// as a closed eye. Lock needs a leaky average of the detector that stayed
+// inside LOCK_CFG.WINDOW, with the eye open, for the whole wait and an
+// integral term below the frequency limit, so a loop whose phase keeps
+// turning cannot claim it. Lock also needs every selected pair's MSE below
+// LOCK_MSE, and a slave whose EQUALIZE ends in a restart moves its phase by
+// half a symbol.
 
 `include "sec_defs.vh"
 
@@ -238,9 +239,9 @@ module sec_timing #(
   wire closed = loop_valid_reg && run && !eye_counted;
 
   // Open eyes in a row. While the first precursor hold waits to take its
-  // live value, the phase stays put in EQUALIZE until LOCK_WAIT of them have
-  // passed, so the FFE converges at the start phase with every tap free and
-  // the hold anchors it before the phase moves. A programmed hold needs no
+  // live value, EQUALIZE takes no proportional step until LOCK_WAIT of them
+  // have passed, so the FFE converges with every tap free and the hold
+  // anchors it before the phase is steered. A programmed hold needs no
   // wait, and a loop facing a frequency offset should not sit still.
   reg [COUNT_W-1:0] open_count_reg;
   reg settle_done_reg;
