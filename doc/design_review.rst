@@ -495,8 +495,10 @@ yet, and the row stays open until that test passes.
        the end of EQUALIZE is 0.066 to 0.095 (master) and 0.064 to 0.090
        (slave) level squared. Reset values unchanged.
      - ``top_link_ppm``, ``top_link_ppm_m100``, ``top_link_ppm_200``,
-       ``timing_settle_400``, ``timing_settle_200``, ``model_adapt``
-       (timing loop hand figures)
+       ``top_link_ppm_m100_200``, ``top_link_thp_ppm``,
+       ``top_link_thp_ppm_m100``, ``top_link_thp_ppm_200``,
+       ``top_link_thp_ppm_m100_200``, ``timing_settle_400``,
+       ``timing_settle_200``, ``model_train`` (timing loop hand figures)
    * - 41
      - THP build, a loop that has lost its line while locked (far end
        turned to -2,500 ppm, or at 2,500 ppm from a loaded set). Its folded
