@@ -1551,24 +1551,26 @@ of their levels come long before the FFE has converged, and a first
 precursor frozen at that point leaves the other taps only a poor constrained
 optimum. On the mid cable at 400 MBd the EQUALIZE MSE then stays near 1.2
 level squared, against 0.2 with the hold taken at lock.
-Nor may the loop move the phase while the tap is free, because the FFE
-follows the phase. A slave that starts sampling 15 codes or more early then
+Nor may the loop take its proportional step while the tap is free, because
+the FFE follows the phase. A slave that starts sampling 15 codes or more early then
 slides its main tap into the precursor taps, with the loop following.
 
 So, with ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` set (the reset
-values), the loop keeps the phase still in EQUALIZE until the eye has been
+values), the loop takes no proportional step in EQUALIZE until the eye has been
 open for ``SEC_TIMING_LOCK_WAIT`` decisions in a row after the gain gears
-(see `Phase detector`_). Every FFE tap adapts freely until then, at the start phase,
-and the hold takes the tap's own value at the first decision the loop
+(see `Phase detector`_). Every FFE tap adapts freely until then, at the
+start phase or, with a frequency offset, at the phase that the integral term
+turns, and the hold takes the tap's own value at the first decision the loop
 takes. The phase then moves only as far as the held tap allows. Every eye
 counts as closed in the gain gears, so the wait starts only after them and
 the hold never takes the zero that INIT leaves in the precursor while only
 the main tap adapts. With
 ``SOURCE`` clear the tap is held from the first cycle of EQUALIZE and with
 ``ENABLE`` clear it is never held, so there is nothing to wait for, and the
-loop moves the phase from the first open eye after the gain gears. That also lets it follow a
-frequency offset from the start, where the wait would let the phase drift
-(about 52 codes over 4,096 symbols at 100 ppm).
+loop moves the phase from the first open eye after the gain gears. Without
+the integral term during the wait, a slave at 100 ppm would see its phase
+drift about 52 codes over 4,096 symbols, and its eye would not stay open for
+the wait.
 
 The loop has settled in cycle t, written settled(t), if in some cycle V
 before t the loop took a decision or the open count E (see `Phase
@@ -1763,11 +1765,22 @@ it is closed, in every state. In TRACK a closed eye counts as closed only
 at the end of a run (see `Lock detector`_). In EQUALIZE, while
 ``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
 only if settled(U) holds (see `Which classes run`_) or E reads 4096 in U.
-Until then the decision is judged but not taken. It updates S, C and E
-as a taken one would (see `Lock detector`_) but leaves P, T and I alone.
-So a slave whose eye first opens in beat n keeps its phase to beat
-n + 4096 at the earliest, and any closed eye on the way restarts the wait.
-EXCHANGE and TRACK take every decision they judge.
+Until then the decision is judged and acquired but not taken. It updates
+S, C and E as a taken one would (see `Lock detector`_), and I, T and P as
+`Loop filter and phase accumulator`_ gives for an acquired decision, which
+moves the phase by the integral term alone. So a slave whose eye first
+opens in beat n takes no proportional step before beat n + 4096, and any
+closed eye on the way restarts the wait. EXCHANGE and TRACK take every
+decision they judge.
+
+We acquire during the wait because of the frequency offset. While the
+phase slides, the free FFE follows it with a lag, so z averages well away
+from zero in the direction the loop must turn. At 100 ppm on the mid cable
+the open eyes of EQUALIZE average about -1,500 to -6,000 before the loop
+moves, against -140 to +40 at 0 ppm. Integrating it brings T to the offset
+about 1,000 symbols after the gain gears, the slide stops, and the eye then
+opens as it does at 0 ppm and stays open for the wait. A proportional step would instead move the phase that the FFE
+is converging on, which is what the wait is there to avoid.
 
 The gain gears keep the loop still because the eye of a short cable can
 open on the main tap alone, before the other FFE taps have moved. A wait
@@ -1798,17 +1811,20 @@ The loop keeps the phase accumulator P (24 bits, unsigned), the integrator I
 filter in cycle ``U = T0(n + 8) + SEC_TIMING_UPDATE`` (16). If run(U) holds,
 the loop judges the decision, unless the state is EQUALIZE or EXCHANGE and
 its eye is closed, and takes it unless the state is EQUALIZE and the loop is
-still settling (see `Phase detector`_). At the end of a U that takes
-decision n::
+still settling (see `Phase detector`_), in which case it acquires it. At the
+end of a U that takes decision n::
 
     prop = round(z(n) * 2^(9 - KP_SHIFT)) mod 2^24
     P   <- (P + prop + T) mod 2^24
     T   <- round(I * 2^(9 - KI_SHIFT)) mod 2^24
     I   <- sat32(I + z(n))
 
+An acquired decision updates T and I the same way and sets
+P <- (P + T) mod 2^24, with no proportional term.
+
 Each right-hand side uses the values held in U, so the T that decision n adds
-was formed from the integrator as it stood one taken decision earlier. A
-shift of 9 or less is exact. ``phase_code`` is P[23:17] and shows the step of
+was formed from the integrator as it stood one taken or acquired decision
+earlier. A shift of 9 or less is exact. ``phase_code`` is P[23:17] and shows the step of
 decision n from cycle U + 1.
 
 .. list-table:: Control values as the loop reads them
@@ -1879,8 +1895,8 @@ EXCHANGE every closed eye counts at once.
 In every cycle t with run(t) and not Q(t), C(t + 1) = 0 as well, whether or
 not a decision arrives, and this overrides the update above.
 
-A decision that the settling keeps from moving the phase is judged, so S
-and C run through the settling as if the loop were moving the phase, and
+A decision that the settling keeps from being taken is judged, so S
+and C run through the settling as if the loop were taking it, and
 lock can come at the first decision the loop takes. C never exceeds E, so
 lock never comes before settled.
 

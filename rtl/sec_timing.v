@@ -4,13 +4,14 @@
 // a step of a wrapping 24-bit phase accumulator whose top bits drive
 // phase_code. In EQUALIZE a beat moves the phase only while the eye is open,
 // with every selected pair within two levels of its decisions, and, while the
-// first precursor hold waits for the loop, only once the eye has stayed open
-// for the lock wait. The gain gears of EQUALIZE count as a closed eye. Lock
-// needs a leaky average of the detector that stayed inside LOCK_CFG.WINDOW,
-// with the eye open, for the whole wait and an integral term below the
-// frequency limit, so a loop whose phase keeps turning cannot claim it. Lock
-// also needs every selected pair's MSE below LOCK_MSE, and a slave whose
-// EQUALIZE ends in a restart moves its phase by half a symbol.
+// first precursor hold waits for the loop, by the integral term alone until
+// the eye has stayed open for the lock wait. The gain gears of EQUALIZE count
+// as a closed eye. Lock needs a leaky average of the detector that stayed
+// inside LOCK_CFG.WINDOW, with the eye open, for the whole wait and an
+// integral term below the frequency limit, so a loop whose phase keeps
+// turning cannot claim it. Lock also needs every selected pair's MSE below
+// LOCK_MSE, and a slave whose EQUALIZE ends in a restart moves its phase by
+// half a symbol.
 
 `include "sec_defs.vh"
 
@@ -254,14 +255,20 @@ module sec_timing #(
   end
 
   // Open eyes in a row. While the first precursor hold waits to take its
-  // live value, the phase stays put in EQUALIZE until LOCK_WAIT of them have
-  // passed, so the FFE converges at the start phase with every tap free and
-  // the hold anchors it before the phase moves. A programmed hold needs no
+  // live value, EQUALIZE takes no proportional step until LOCK_WAIT of them
+  // have passed, so the FFE converges with every tap free and the hold
+  // anchors it before the phase is steered. A programmed hold needs no
   // wait, and a loop facing a frequency offset should not sit still.
   reg [COUNT_W-1:0] open_count_reg;
   reg settle_done_reg;
   wire open_full = (open_count_reg == LOCK_WAIT);
   wire take = judge && (train_state != ST_EQUALIZE || !cfg_hold_live || settle_done_reg || open_full);
+
+  // While the phase waits, an open eye still turns the integrator and the
+  // phase moves by the integral term alone. The free FFE lags a sliding phase,
+  // which biases the detector, so the slave picks up the frequency before the
+  // hold is taken and the eye can then stay open for the wait.
+  wire acquire = judge && !take;
 
   always @(posedge clk) begin
     if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
@@ -284,8 +291,8 @@ module sec_timing #(
     if (!run) begin
       integral_next   = {ACC_W{1'b0}};
       integrator_next = {INT_W{1'b0}};
-    end else if (take) begin
-      phase_next = phase_reg + prop_reg + integral_reg;
+    end else if (take || acquire) begin
+      phase_next = phase_reg + (take ? prop_reg : {ACC_W{1'b0}}) + integral_reg;
       integral_next = scale_round(integrator_reg, cfg_ki_shift);
       integrator_next = integrator_over ? integrator_limit : integrator_sum[INT_W-1:0];
       ovf_next = integrator_over;
