@@ -265,6 +265,7 @@ specification.
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_short_200`, `top_link_long_200`, `top_link_early`, `top_link_early_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`) |
 | Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 246,281, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 0 of 8,192 master and 1 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model | `make test-top_link_mid_400_full` |
+| Two linked ports whose clocks are 100 ppm apart from reset, the slave slow or fast, mid cable, both rates, both builds, 64 echo and 32 NEXT taps | both ports pass EQUALIZE (MSE near its end 0.063 to 0.098 level squared at 400 MBd in the DFE build, the THP slave up to 0.129, against 0.75), both in TRACK, the slave locked in TRACK (158 beats in at +100 ppm, 400 MBd, DFE build), at most 1 % symbol errors on each pair over the last 2,048 beats (none at +100 ppm, 400 MBd, DFE build), both traces exact against the model. The slave takes the frequency on its integral term while the settling wait holds back the proportional step | `make test` (`top_link_ppm`, `top_link_ppm_m100`, `top_link_ppm_200`, `top_link_ppm_m100_200`, `top_link_thp_ppm`, `top_link_thp_ppm_m100`, `top_link_thp_ppm_200`, `top_link_thp_ppm_m100_200`) |
 | Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
@@ -493,24 +494,13 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   only goes to the PCS and neither port restarts on the partner's request.
   In the THP build the two start-ups are then out of step, so a one-sided
   restart does not train again there.
-- Two linked ports whose clocks are 100 ppm apart from reset
-  (`top_link_ppm`, `_m100`, `_200`, `_m100_200` and the same four as
-  `top_link_thp_ppm`) fail in both builds at both rates. The link
-  testbench now keeps the offset for the whole run: both ports run from one
-  simulation clock, each side samples the other's timeline at a phase that
-  drifts at the offset, and the line's flight time (78 symbols at 100 ppm,
-  82 in the THP build) covers twice the drift of the longest run, so the far
-  end has always sent what is sampled. By the start of EQUALIZE the slave's
-  phase has slid 1,680 codes (13 symbols) and slides 628 codes more through
-  EQUALIZE. The slave's eye never stays open for the 4,096 decisions of the
-  settling rule, so its loop never starts and `phase_code` never moves, and
-  its free-running transmit slides the same way past the master's sampling.
-  Near the end of EQUALIZE in `top_link_ppm` the master's MSE is 118.6,
-  256.0, 256.0 and 105.5 level squared and the slave's 26.8, 17.0, 15.6
-  and 26.0, against an `MSE_EQ_THRESH` of 0.75 (0.069 to 0.100 on both ports
-  without the offset), so both ports fail the EQUALIZE check in cycle
-  180,516 and restart. `top_link_thp_ppm` fails the same way (master 99.1,
-  170.9, 256.0 and 102.8, slave 26.6, 24.9, 26.4 and 26.8).
+- A slave 100 ppm from its partner from reset takes the frequency while the
+  settling wait holds its phase, because its free FFE lags the sliding phase
+  and the detector average on the open eyes points the way the loop must
+  turn. This is shown on the mid cable at both rates in both builds and on
+  the short cable at 400 MBd in the DFE build (run once, not in `make
+  test`). The long cable and the short cable at 200 MBd have not been run
+  with an offset from reset.
 - From the loaded long-cable set at 400 MBd and 100 ppm the DFE build's
   slave does not lock and its MSE climbs to 1.1 to 1.3 level squared, so the
   MSE count ends TRACK after 4,174 beats (`top_track_long_400`). The figures
