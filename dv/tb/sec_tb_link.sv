@@ -374,6 +374,69 @@ module sec_tb_link #(
     endcase
   endfunction
 
+  // PCS of the link: a port that restarts itself with retrain_req takes its
+  // partner along. The block has no PCS input, so the model writes the
+  // partner's CMD as its software would, START for a restart to INIT and
+  // HALT for one to IDLE. The write is presented in the cycle after
+  // retrain_req, taken there and acts three cycles later, so the partner's
+  // new state shows PCS_SKEW cycles after the requester's. Both ports asking
+  // in the same cycle need nothing.
+  localparam int PCS_SKEW = 5;
+
+  typedef struct {
+    int port;
+    longint unsigned cycle;
+    logic [`SEC_STATE_W-1:0] state;
+    int id;
+  } pcs_request_t;
+
+  bit pcs_on = 1'b1;
+  pcs_request_t pcs_requests[$];
+  longint unsigned init_cycles[PORTS][$];
+  logic [`SEC_STATE_W-1:0] pcs_state_before[PORTS];
+
+  always @(posedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (!reset && train_state[port] === `SEC_ST_INIT && pcs_state_before[port] !== `SEC_ST_INIT)
+        init_cycles[port].push_back(cycle);
+      pcs_state_before[port] = reset ? `SEC_ST_IDLE : train_state[port];
+    end
+    if (!reset && pcs_on)
+      for (int port = 0; port < PORTS; port++)
+        if (retrain_req[port] === 1'b1 && retrain_req[PORTS-1-port] !== 1'b1) begin
+          int partner, command, id;
+          partner = PORTS - 1 - port;
+          command = (train_state[port] === `SEC_ST_INIT) ? `SEC_CMD_START : `SEC_CMD_HALT;
+          if (partner == MASTER) side[MASTER].u_mm.issue_write(`SEC_REG_CMD, 32'd1 << command,
+                                                               4'hf, id);
+          else side[SLAVE].u_mm.issue_write(`SEC_REG_CMD, 32'd1 << command, 4'hf, id);
+          pcs_requests.push_back('{port, cycle, train_state[port], id});
+          $display("PCS: %s restarts to %s in cycle %0d, %s taken along", port_name[port],
+                   state_name(train_state[port]), cycle, port_name[partner]);
+        end
+  end
+
+  // Every write of the PCS answered OKAY
+  task automatic pcs_answers_check();
+    foreach (pcs_requests[i]) begin
+      int partner = PORTS - 1 - pcs_requests[i].port;
+      int id = pcs_requests[i].id;
+      logic [1:0] response = 2'bxx;
+      bit done;
+      if (partner == MASTER) begin
+        done = side[MASTER].u_mm.result_done.exists(id);
+        if (done) response = side[MASTER].u_mm.result_resp[id][0];
+      end else begin
+        done = side[SLAVE].u_mm.result_done.exists(id);
+        if (done) response = side[SLAVE].u_mm.result_resp[id][0];
+      end
+      if (!done || response !== `SEC_RESP_OKAY)
+        fail($sformatf("PCS: CMD write to the %s after cycle %0d %s", port_name[partner],
+                       pcs_requests[i].cycle, done ? $sformatf("answered %b", response) :
+                                                     "not answered"));
+    end
+  endtask
+
   // Trace files, opened before reset so the R records are in them
   task automatic traces_open(string name);
     int fd[PORTS];
@@ -617,6 +680,7 @@ module sec_tb_link #(
   endtask
 
   task automatic link_end(string name);
+    pcs_answers_check();
     if (side[MASTER].u_mm.errors + side[SLAVE].u_mm.errors != 0) fail("MM master errors");
     if (side[MASTER].u_mm_monitor.errors + side[SLAVE].u_mm_monitor.errors != 0)
       fail("MM monitor errors");
@@ -1131,6 +1195,131 @@ module sec_tb_link #(
     link_end(name);
   endtask
 
+  // One port alone ends TRACK, the slave first and then the master. Its
+  // MSE_DIV_THRESH is written to 0, so its MSE count ends TRACK after
+  // DIV_COUNT decisions, and the PCS takes the partner along. The threshold
+  // goes back to its reset value in the requester's INIT.
+  localparam int ALONE_WAIT_BEATS = 4 * `SEC_DIV_COUNT_RESET;
+
+  function automatic logic [31:0] mse_div_reset();
+    return THP != 0 ? `SEC_MSE_DIV_THP_RESET : `SEC_MSE_DIV_RESET;
+  endfunction
+
+  task automatic startup_both(int round, longint unsigned from_beat);
+    int limit = startup_beats() - int'(beats_taken() - from_beat);
+    if (THP != 0) exchange_both(ARM_ON_TIME, ARM_ON_TIME);
+    limit = startup_beats() - int'(beats_taken() - from_beat);
+    fork
+      wait_track(MASTER, limit);
+      wait_track(SLAVE, limit);
+    join
+  endtask
+
+  // Both ports left EXCHANGE for TRACK after EXCHANGE_LEN beats, the
+  // partner the PCS skew after the requester
+  task automatic exchange_skew_check(int round, int requester);
+    int partner = PORTS - 1 - requester;
+    exchange_end_t ends[PORTS];
+    repeat (2) @(posedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      if (exchange_ends[port].size() != round + 1) begin
+        fail($sformatf("%s: %0d ends of EXCHANGE, expected %0d", port_name[port],
+                       exchange_ends[port].size(), round + 1));
+        return;
+      end
+      ends[port] = exchange_ends[port][round];
+      $display("%s: EXCHANGE %0d took %0d beats and ended in cycle %0d with %s", port_name[port],
+               round, ends[port].beats, ends[port].cycle, state_name(ends[port].next_state));
+      if (ends[port].next_state !== `SEC_ST_TRACK || ends[port].beats != `SEC_EXCHANGE_LEN_RESET)
+        fail($sformatf("%s: EXCHANGE %0d took %0d beats to %s", port_name[port], round,
+                       ends[port].beats, state_name(ends[port].next_state)));
+    end
+    if (ends[partner].cycle != ends[requester].cycle + PCS_SKEW)
+      fail($sformatf("EXCHANGE %0d ended in cycle %0d at the %s and %0d at the %s", round,
+                     ends[requester].cycle, port_name[requester], ends[partner].cycle,
+                     port_name[partner]));
+  endtask
+
+  task automatic alone_restart(int round, int requester);
+    int partner = PORTS - 1 - requester;
+    longint unsigned limit, restart, restart_beat;
+    logic [31:0] irq_status;
+    for (int port = 0; port < PORTS; port++) begin
+      mm_write(port, `SEC_REG_IRQ_STATUS, (32'd1 << `SEC_IRQ_W) - 1);
+      retrain_cycles[port].delete();
+      init_cycles[port].delete();
+    end
+    pcs_requests.delete();
+
+    mm_write(requester, `SEC_REG_MSE_DIV, 32'h0);
+    limit = beats_taken() + ALONE_WAIT_BEATS;
+    while (retrain_cycles[requester].size() == 0 && beats_taken() < limit) @(posedge clk);
+    if (retrain_cycles[requester].size() == 0) begin
+      fail($sformatf("%s: no retrain_req within %0d beats of MSE_DIV_THRESH 0",
+                     port_name[requester], ALONE_WAIT_BEATS));
+      link_end($sformatf("round %0d", round));
+    end
+    restart = retrain_cycles[requester][0];
+    restart_beat = beats_taken();
+    $display("%s restarts alone in cycle %0d, %s in %s", port_name[requester], restart,
+             port_name[partner], state_name(train_state[partner]));
+    if (train_state[partner] !== `SEC_ST_TRACK)
+      fail($sformatf("%s in %s when the %s restarts", port_name[partner],
+                     state_name(train_state[partner]), port_name[requester]));
+    mm_write(requester, `SEC_REG_MSE_DIV, mse_div_reset());
+    wait_beats(16);
+
+    // Both in INIT, the partner PCS_SKEW cycles later and without a request
+    if (init_cycles[requester].size() != 1 || init_cycles[requester][0] != restart)
+      fail($sformatf("%s: INIT entries %p, expected cycle %0d", port_name[requester],
+                     init_cycles[requester], restart));
+    if (init_cycles[partner].size() != 1 || init_cycles[partner][0] != restart + PCS_SKEW)
+      fail($sformatf("%s: INIT entries %p, expected cycle %0d", port_name[partner],
+                     init_cycles[partner], restart + PCS_SKEW));
+    else
+      $display("%s in INIT from cycle %0d, %0d cycles after the %s", port_name[partner],
+               init_cycles[partner][0], init_cycles[partner][0] - restart, port_name[requester]);
+    if (retrain_cycles[requester].size() != 1 || retrain_cycles[partner].size() != 0)
+      fail($sformatf("retrain_req in %0d cycles at the %s and %0d at the %s",
+                     retrain_cycles[requester].size(), port_name[requester],
+                     retrain_cycles[partner].size(), port_name[partner]));
+    if (pcs_requests.size() != 1) fail($sformatf("PCS acted %0d times", pcs_requests.size()));
+    mm_read(requester, `SEC_REG_IRQ_STATUS, irq_status);
+    if (!irq_status[`SEC_IRQ_DIVERGE] || irq_status[`SEC_IRQ_TRAIN_FAIL])
+      fail($sformatf("%s: IRQ_STATUS %h after its divergence", port_name[requester], irq_status));
+    mm_read(partner, `SEC_REG_IRQ_STATUS, irq_status);
+    if (irq_status[`SEC_IRQ_DIVERGE] || irq_status[`SEC_IRQ_TRAIN_FAIL])
+      fail($sformatf("%s: IRQ_STATUS %h when taken along", port_name[partner], irq_status));
+    for (int port = 0; port < PORTS; port++)
+      mm_write(port, `SEC_REG_IRQ_STATUS, (32'd1 << `SEC_IRQ_W) - 1);
+
+    // Start-up again within the bound, counted from the restart
+    startup_both(round, restart_beat);
+    if (THP != 0) begin
+      exchange_skew_check(round, requester);
+      swap_check(MASTER);
+      swap_check(SLAVE);
+    end
+    if (retrain_cycles[requester].size() != 1 || retrain_cycles[partner].size() != 0)
+      fail("retrain_req again in the second start-up");
+  endtask
+
+  task automatic test_link_alone(string name);
+    link_start(name, "mid", 400, slave_offset, 0, 3);
+    startup_both(0, beats_taken());
+    if (THP != 0) begin
+      exchange_end_check(0, `SEC_ST_TRACK);
+      swap_check(MASTER);
+      swap_check(SLAVE);
+    end
+    track_checks();
+    alone_restart(1, SLAVE);
+    track_checks();
+    alone_restart(2, MASTER);
+    track_checks();
+    link_end(name);
+  endtask
+
   // Watchdog
   longint unsigned max_cycles = 0;
 
@@ -1155,6 +1344,11 @@ module sec_tb_link #(
       "top_link_thp_late_arm": test_link_thp_late_arm(name);
       "top_link_thp_retrain_armed": test_link_thp_armed_restart(name, 1'b0);
       "top_link_thp_rate_armed": test_link_thp_armed_restart(name, 1'b1);
+      "top_link_alone", "top_link_thp_alone": begin
+        if ((THP != 0) != (name == "top_link_thp_alone"))
+          $fatal(1, "%s needs the %s build", name, THP != 0 ? "DFE" : "THP");
+        test_link_alone(name);
+      end
       "top_link_thp_early": begin
         slave_offset = EARLY_OFFSET;
         test_link_thp(name, "mid", 400, 0);
