@@ -933,6 +933,26 @@ START that acts in the cycle the restart would happen wins the same way. The
 event bit of a restart that was replaced is still set with the next state. A
 HALT and a START in one cycle give IDLE.
 
+On a link the partner must restart with us, and ``retrain_req`` asks the PCS
+for that. The block has no PCS input, so the partner's PCS restarts it as
+software would, with a ``CMD.START`` at the partner (a ``CMD.HALT`` for a
+restart to IDLE). The write can be presented no earlier than the cycle after
+``retrain_req``, and taken there it acts three cycles later, so the partner
+shows INIT five cycles after us. That is five symbols at 400 MBd and two or
+three at 200 MBd, and every later phase of the partner ends as much later.
+Reads pending at the partner's management port or a swap running there
+delay the START further. When both ports raise ``retrain_req`` in the same
+cycle, the PCS writes nothing.
+
+The skew is harmless while it stays below the flight time, the cycles from
+a beat sent by one port to the first sample of the other that carries it
+(10 on the testbench's line, more by the propagation delay on a real
+cable). The last beats of each CANCEL turn then never hear the partner's
+next phase, and the monitors taken at the end of CANCEL and EQUALIZE hold
+what they would on an exactly aligned link. At TRACK entry the port that
+gets there first decides PAM16 on the partner's PAM2 symbols for as many
+more beats, which is the same transient as the PAM2 to PAM16 switch itself.
+
 Monitors
 ~~~~~~~~
 
@@ -1098,9 +1118,9 @@ the same way at both ends. If ``STATUS.PRECODER_ARMED`` and
 `Coefficient banks and the swap`_ gives, so ``v_p(m)`` carries the
 partner's set from beat ``L + 1``. Otherwise the end of EXCHANGE counts as
 a failed check: ``IRQ_STATUS.TRAIN_FAIL`` is set, the sequencer restarts
-with ``retrain_req``, and the partner, taken along by its PCS, restarts at
-the same symbol of the timeline. For example, if one end's software arms
-late, that end fails its own check for want of its own arm and the other
+with ``retrain_req``, and the partner, taken along by its PCS, restarts five
+cycles later, as `Entering and leaving training`_ gives. For example, if one
+end's software arms late, that end fails its own check for want of its own arm and the other
 for want of ``PARTNER_ARMED``, and both train again from INIT.
 
 ``CMD.ARM`` judged in cycle w (see `Management port`_) and accepted sets
