@@ -464,6 +464,20 @@ Top-level tests
        second start-up reaches TRACK clean. Both ports' traces are
        replayed through the model
      - in place
+   * - top_link_alone, top_link_thp_alone
+     - both builds, mid cable at 400 MBd. After a clean start-up the
+       slave, and after a second one the master, gets ``MSE_DIV_THRESH`` 0,
+       so its MSE count ends TRACK with ``retrain_req`` and ``DIVERGE``
+       while the partner stays in TRACK. The testbench's PCS takes the
+       partner along with a ``CMD.START``, and the partner must show INIT
+       exactly five cycles after the requester, with no ``retrain_req`` and
+       no event bit of its own. Both ports must then reach TRACK within the
+       start-up bound counted from the restart (the THP build leaving
+       EXCHANGE five cycles apart with the partner's set live), the slave
+       must lock, and each pair may make at most 1 % symbol errors over the
+       last 2,048 beats, as in ``top_link``. Both ports' traces are
+       replayed through the model
+     - in place
    * - top_track_step_unaided
      - ``FFE_HOLD`` at its reset value, a phase step at the start of
        EQUALIZE, lock and clean decisions in TRACK
