@@ -266,6 +266,7 @@ specification.
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`) |
 | Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 246,281, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 0 of 8,192 master and 1 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model | `make test-top_link_mid_400_full` |
 | Two linked ports whose clocks are 100 ppm apart from reset, the slave slow or fast, mid cable, both rates, both builds, 64 echo and 32 NEXT taps | both ports pass EQUALIZE (MSE near its end 0.063 to 0.098 level squared at 400 MBd in the DFE build, the THP slave up to 0.129, against 0.75), both in TRACK, the slave locked in TRACK (158 beats in at +100 ppm, 400 MBd, DFE build), at most 1 % symbol errors on each pair over the last 2,048 beats (none at +100 ppm, 400 MBd, DFE build), both traces exact against the model. The slave takes the frequency on its integral term while the settling wait holds back the proportional step | `make test` (`top_link_ppm`, `top_link_ppm_m100`, `top_link_ppm_200`, `top_link_ppm_m100_200`, `top_link_thp_ppm`, `top_link_thp_ppm_m100`, `top_link_thp_ppm_200`, `top_link_thp_ppm_m100_200`) |
+| Both builds, mid cable, 400 MBd: after a clean start-up the slave, then the master, alone ends TRACK on its MSE count (`MSE_DIV_THRESH` 0), and the testbench's PCS takes the partner along with `CMD.START` | the partner shows INIT five cycles after the requester in every round, with no `retrain_req`, `DIVERGE` or `TRAIN_FAIL` of its own, both ports back in TRACK about 246,000 beats after each restart (THP build: both leave EXCHANGE five cycles apart, each with the other's set live), the slave locked 158 beats into TRACK, no wrong decision on any pair over the last 2,048 beats, both traces exact against the model | `make test` (`top_link_alone`, `top_link_thp_alone`) |
 | Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
@@ -489,11 +490,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   slave never locks in the 8,298 TRACK cycles run (sampling at 58 codes,
   its phase moved 6 codes) and 369 to 658 of 2,048 of its decisions per
   pair are wrong. The THP build's slave locks 158 beats into TRACK, but 34
-  and 33 of 2,048 decisions on two pairs are wrong, above the 1 % bound. A
-  slave that fails a check alone restarts alone, because `retrain_req`
-  only goes to the PCS and neither port restarts on the partner's request.
-  In the THP build the two start-ups are then out of step, so a one-sided
-  restart does not train again there.
+  and 33 of 2,048 decisions on two pairs are wrong, above the 1 % bound.
+  These two runs predate the testbench's PCS model, which now takes the
+  partner along on `retrain_req`, and have not been rerun since.
 - A slave 100 ppm from its partner from reset takes the frequency while the
   settling wait holds its phase, because its free FFE lags the sliding phase
   and the detector average on the open eyes points the way the loop must
