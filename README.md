@@ -108,11 +108,14 @@ fix. The units, each with its own unit tests:
 - the timing loop with lock detection, driving `phase_code` in slave mode,
   which in EQUALIZE takes a decision only while the eye is open and counts
   every eye of the gain gears as closed; with the
-  reset `FFE_HOLD` it keeps the phase still in EQUALIZE until the eye has
-  been open for 4,096 decisions in a row, the first FFE precursor adapts
+  reset `FFE_HOLD` it holds back its proportional step in EQUALIZE until
+  the eye has been open for 4,096 decisions in a row, while its integral
+  term already takes the frequency, and the first FFE precursor adapts
   freely until then and is held at its own live value from the first
   decision the loop takes; lock needs the detector average inside its
-  window, the eye open on every selected pair for 4,096 decisions in a row,
+  window, the eye open on every selected pair for 4,096 decisions in a row
+  (in TRACK only a run of three closed eyes counts, so a lone outlier on a
+  noisy line does not drop lock),
   a frequency term below about 490 ppm and every selected pair's MSE below
   `LOCK_MSE` (0.5 level squared at reset, 0.297 in the THP build, where the
   folded error of a lost loop keeps the eye open) for the whole wait, an
@@ -270,7 +273,7 @@ specification.
 | Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
-| The same with the live first-precursor hold, which keeps the phase in EQUALIZE until the eye has been open for 4,096 decisions in a row | lock after 12,459 symbols at 400 MBd, 11,311 at 200 MBd (bound 16,096) | `make test` (`timing_settle_400`, `timing_settle_200`) |
+| The same with the live first-precursor hold, which holds back the proportional step in EQUALIZE until the eye has been open for 4,096 decisions in a row while the integral term takes the frequency | lock after 12,767 symbols at 400 MBd, 12,408 at 200 MBd (bound 16,096) | `make test` (`timing_settle_400`, `timing_settle_200`) |
 | Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms), against bounds of 12,000 symbols and 2 codes rms | `make test` (`timing_drift_400`, `timing_drift_200`) |
 | Far ends at 2,500 and 5,000 ppm, unit closed loop, both rates | no lock | `make test` (`timing_spin_2500_400`, `timing_spin_2500_200`, `timing_spin_5000_400`, `timing_spin_5000_200`) |
 | Fresh acquisition at 100 ppm in TRACK, slave, 64 echo and 32 NEXT taps, `STATUS.LOCK` polled every 128 beats | lock 4,144 beats after the loop restarts at 400 MBd, 4,140 at 200 MBd | `make test` (`top_track_ppm_lock`, `top_track_ppm_200`) |
@@ -465,9 +468,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   (`top_link_late`) fails its start-up checks and restarts, where before the
   rule it reached TRACK and lost lock. The rule's cost shows with a
   frequency offset: in the timing unit's closed loop at 100 ppm from the
-  start of EQUALIZE the phase drifts during the wait, and lock comes 12,459
-  symbols after the loop starts at 400 MBd and 11,311 at 200 MBd, against
-  7,698 and 7,560 without it (`timing_settle_400`, `timing_settle_200`).
+  start of EQUALIZE the integral term follows the offset during the wait,
+  and lock comes 12,767 symbols after the loop starts at 400 MBd and 12,408
+  at 200 MBd, against 7,698 and 7,560 without the wait (`timing_settle_400`,
+  `timing_settle_200`).
   Tests that program `FFE_HOLD.VALUE`, such as the loaded-set tracking
   tests, do not wait.
 - With the settling rule the start-phase sweep (`make link-sweep`) has been
