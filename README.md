@@ -215,15 +215,15 @@ drawn with `DRAW_MATCH='rebuilt|REBUILT|lag4'`. Two of them needed a test
 that reaches the mutated line. m077 is killed by `thp_fext_wired_200`,
 because the 400 MBd case never takes its branch, and m078 by
 `thp_fext_wired_update_400`, which rewrites lag 4 through the group port
-while decisions run. Rows m079 to m096 were written by hand, on behaviour
+while decisions run. Rows m079 to m100 were written by hand, on behaviour
 that no drawn row reached: the lock detector's eye check and doubled window,
 the lock and MSE divergence counts, the clip hold, the diagnostics framing,
 the cadence check, the interrupt enables and clip counters,
 the armed precoder swap, EXCHANGE, the slicer term, the THP carry-save tree,
-the write hold's hazard and the echo swap mark. Only m082 (the lock count
+the write hold's hazard, the echo swap mark, the MSE term and closed-eye run of the lock wait and the settling wait's acquisition. Only m082 (the lock count
 compared one beat late) survived at first, because the train testbench held
 `LOCK_LIMIT` at 0, and `train_diverge_400` now runs the lock count. The table
-holds 94 rows: 86 active, 6 proved equivalent and 2 waived.
+holds 97 rows: 89 active, 6 proved equivalent and 2 waived.
 
 m073 and m071 survive every test and are proved equivalent to the unchanged units. m073 reads
 the FEXT rebuild's 200 MBd tail from `history_next`, which differs from the
