@@ -1596,6 +1596,41 @@ programmed hold from the first cycle of EQUALIZE, for software that loads a
 known set. The reference model and its floating-point
 twin apply the same hold.
 
+A held live value pins the relation between the FFE and the phase where the
+loop settled, so the loop stays near its start phase. That is fine near the
+optimum but not half a symbol away, where a symbol-spaced FFE equalizes
+poorly. On the mid cable at 400 MBd a slave that starts 64 codes late
+settles with the first precursor near -0.7 times the main tap, moves only 6
+codes and never locks in TRACK. So, with ``FFE_HOLD.DRIFT`` set as well (the
+reset value), the held tap walks slowly toward ``FFE_HOLD.RATIO`` times the
+main tap, and the loop follows it to the phase where the FFE wants that
+ratio. The reset RATIO of -16/128 is near the MMSE ratio at the best phase
+of the mid cable at both rates and of the long cable at 200 MBd. A start
+anywhere in the symbol then ends within a few codes of the same phase (about
+8 codes before the pulse peak on the mid cable at 400 MBd). On the short
+cable, whose best ratio is near -0.03, the reset RATIO costs about 3 dB of
+MMSE margin, and software that knows its cable can write its own ratio.
+
+The drift moves the tap only while the loop is locked, so a drift that closes
+the eye stops itself until the other taps have caught up and lock returns.
+While the hold is on with ``SOURCE`` set in cycle t and keeps the tap in t + 1
+as above, and ``FFE_HOLD.DRIFT`` and ``timing_lock`` are both set in t, an
+FFE update of every tap (not a gain gear update) that lands at the end of
+t + 1 moves the tap of pair p by one step::
+
+    K    = the tap's live value in t + 1 (24 bits, guard bits included)
+    R    = FFE_HOLD.RATIO of cycle t, signed
+    M    = the main tap (tap FFE_PRE) of pair p as it stands in cycle t, 18 bits
+    K <- min(K + SEC_HOLD_DRIFT_STEP, 2^23 - 1)   if 2 * K < M * R
+    K <- K - SEC_HOLD_DRIFT_STEP                  if 2 * K > M * R
+
+and leaves it as it is if ``2 * K = M * R``. The target ``M * R / 2`` live
+LSBs is R/128 times the main tap. The step (32 live LSBs, 2^-16) moves the tap
+by 0.1 in about 6,600 updates. For example, a main tap of 0.15 (code 4,915)
+with R = -16 gives a target of -39,320 live LSBs, about -0.019, and a held
+tap of -0.11 (-230,687) steps up by 32 at every update. No update or
+exchange changes the tap otherwise.
+
 Update timing
 ~~~~~~~~~~~~~
 
@@ -2668,6 +2703,22 @@ ignore writes.
      - first precursor tap held while the timing loop runs, with SOURCE 0
    * -
      -
+     - 25:18
+     - RATIO
+     - RW
+     - F0
+     - target of the drift as a multiple of the main tap, signed, in units
+       of 1/128
+   * -
+     -
+     - 29
+     - DRIFT
+     - RW
+     - 1
+     - 1 to walk a held live value toward RATIO times the main tap while
+       the loop is locked
+   * -
+     -
      - 30
      - SOURCE
      - RW
@@ -3207,6 +3258,11 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_ffe
      - t + 1
      - first precursor hold on, and ``FFE_HOLD.SOURCE`` of cycle t
+   * - ``ffe_hold_drift``
+     - sec_adapt
+     - sec_ffe
+     - t + 1
+     - ``FFE_HOLD.DRIFT`` and ``timing_lock`` of cycle t
    * - ``timing_settled``
      - sec_timing
      - sec_adapt

@@ -22,7 +22,9 @@ module sec_adapt_ctl #(
     input wire                         cfg_master,
     input wire                         cfg_ffe_hold_en,
     input wire                         cfg_hold_source,
+    input wire                         cfg_hold_drift,
     input wire                         timing_settled,
+    input wire                         timing_lock,
     input wire [                 15:0] cfg_clip_holdoff,
     input wire [`SEC_STEP_REGS*32-1:0] cfg_step,
 
@@ -85,6 +87,7 @@ module sec_adapt_ctl #(
     output wire [           4:0] ffe_shift,
     output wire                  ffe_hold_en,
     output wire                  ffe_hold_keep,
+    output wire                  ffe_hold_drift,
     output wire [`SEC_PAIRS-1:0] dfe_upd_en,
     output wire [`SEC_PAIRS-1:0] dfe_upd_negative,
     output wire [           4:0] dfe_upd_shift,
@@ -242,6 +245,7 @@ module sec_adapt_ctl #(
   reg [4:0] ffe_shift_reg;
   reg ffe_hold_en_reg;
   reg ffe_hold_keep_reg;
+  reg ffe_hold_drift_reg;
   reg [PAIRS-1:0] dfe_upd_en_reg;
   reg [PAIRS-1:0] dfe_upd_negative_reg;
   reg [4:0] dfe_upd_shift_reg;
@@ -338,6 +342,7 @@ module sec_adapt_ctl #(
       dfe_upd_en_reg     <= {PAIRS{1'b0}};
       ffe_hold_en_reg    <= 1'b0;
       ffe_hold_keep_reg  <= 1'b0;
+      ffe_hold_drift_reg <= 1'b0;
       decision_reg       <= {(DEC_DEPTH * PAIRS * DEC_W) {1'b0}};
     end else begin
       clip_count_reg <= clip_count_next;
@@ -369,6 +374,7 @@ module sec_adapt_ctl #(
                           (train_state == `SEC_ST_TRACK)) && !cfg_master && cfg_ffe_hold_en &&
           (!cfg_hold_source || timing_settled);
       ffe_hold_keep_reg <= cfg_hold_source;
+      ffe_hold_drift_reg <= cfg_hold_drift && timing_lock;
 
       decision_reg <= decision_next;
     end
@@ -434,6 +440,7 @@ module sec_adapt_ctl #(
   assign ffe_shift        = ffe_shift_reg;
   assign ffe_hold_en      = ffe_hold_en_reg;
   assign ffe_hold_keep    = ffe_hold_keep_reg;
+  assign ffe_hold_drift   = ffe_hold_drift_reg;
   assign dfe_upd_en       = dfe_upd_en_reg;
   assign dfe_upd_negative = dfe_upd_negative_reg;
   assign dfe_upd_shift    = dfe_upd_shift_reg;

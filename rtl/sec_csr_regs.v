@@ -84,6 +84,8 @@ module sec_csr_regs #(
     output wire [             `SEC_COEF_W-1:0] cfg_ffe_hold,
     output wire                                cfg_ffe_hold_en,
     output wire                                cfg_hold_source,
+    output wire                                cfg_hold_drift,
+    output wire [      `SEC_HOLD_RATIO_W-1:0] cfg_hold_ratio,
     output wire [             `SEC_COEF_W-1:0] cfg_ffe_init,
     output wire [       `SEC_FILT_SHIFT_W-1:0] cfg_filt_shift,
     output wire [              `SEC_PAIRS-1:0] cfg_timing_pairs,
@@ -253,7 +255,7 @@ module sec_csr_regs #(
       if (number == SLOT_LOCK_MSE)
         slot_reset = (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
       if (number == SLOT_MSE_CFG) slot_reset = `SEC_MSE_CFG_RESET;
-      if (number == SLOT_FFE_HOLD) slot_reset = 32'hC000_0000;
+      if (number == SLOT_FFE_HOLD) slot_reset = `SEC_FFE_HOLD_RESET;
       if (number == SLOT_FFE_INIT) slot_reset = `SEC_FFE_INIT_RESET;
       if (number == SLOT_FILT_CFG) slot_reset = `SEC_FILT_CFG_RESET;
       if (number == SLOT_TIMING_CFG) slot_reset = 32'h0010_080F;
@@ -284,7 +286,7 @@ module sec_csr_regs #(
       if (number == SLOT_MSE_EQ || number == SLOT_MSE_DIV || number == SLOT_LOCK_MSE)
         slot_mask = 32'h00FF_FFFF;
       if (number == SLOT_MSE_CFG) slot_mask = 32'h0000_000F;
-      if (number == SLOT_FFE_HOLD) slot_mask = 32'hC003_FFFF;
+      if (number == SLOT_FFE_HOLD) slot_mask = 32'hE3FF_FFFF;
       if (number == SLOT_FFE_INIT) slot_mask = 32'h0003_FFFF;
       if (number == SLOT_FILT_CFG) slot_mask = 32'h0000_000F;
       if (number == SLOT_TIMING_CFG) slot_mask = 32'h001F_1F0F;
@@ -521,6 +523,8 @@ module sec_csr_regs #(
   assign cfg_ffe_hold = rw_reg[SLOT_FFE_HOLD][`SEC_COEF_W-1:0];
   assign cfg_ffe_hold_en = rw_reg[SLOT_FFE_HOLD][31];
   assign cfg_hold_source = rw_reg[SLOT_FFE_HOLD][30];
+  assign cfg_hold_drift = rw_reg[SLOT_FFE_HOLD][29];
+  assign cfg_hold_ratio = rw_reg[SLOT_FFE_HOLD][25:18];
   assign cfg_ffe_init = rw_reg[SLOT_FFE_INIT][`SEC_COEF_W-1:0];
   assign cfg_filt_shift = rw_reg[SLOT_FILT_CFG][`SEC_FILT_SHIFT_W-1:0];
   assign cfg_timing_pairs = rw_reg[SLOT_TIMING_CFG][PAIRS-1:0];

@@ -29,6 +29,8 @@ module sec_ffe_pair #(
     input  wire [                  4:0] upd_shift,
     input  wire                         hold_en,
     input  wire                         hold_keep,
+    input  wire                         hold_drift,
+    input  wire [ `SEC_HOLD_RATIO_W-1:0] hold_ratio,
     input  wire [      `SEC_COEF_W-1:0] hold_value,
     input  wire                         init_en,
     input  wire [      `SEC_COEF_W-1:0] init_value,
@@ -116,6 +118,13 @@ module sec_ffe_pair #(
   wire [READ_SLOTS*COEF_W-1:0] live_flat;
   wire [READ_SLOTS*COEF_W-1:0] shadow_flat;
 
+  // Drift target of the held first precursor, in half live LSBs
+  localparam RATIO_W = `SEC_HOLD_RATIO_W;
+  localparam TARGET_W = COEF_W + RATIO_W;
+  localparam HELD_W = LIVE_W + 1;
+  localparam [LIVE_W-1:0] DRIFT_STEP = `SEC_HOLD_DRIFT_STEP;
+  reg [TARGET_W-1:0] target_reg;
+
   integer i;
   integer j;
 
@@ -163,6 +172,11 @@ module sec_ffe_pair #(
     end
   end
 
+  // The product of cycle t is compared in t + 1, to keep the multiplier off the tap's path
+  always @(posedge clk) begin
+    target_reg <= $signed(main_tap) * $signed(hold_ratio);
+  end
+
   // Broadcast and step history
   always @* begin
     for (i = 0; i < COPIES; i = i + 1) begin
@@ -206,6 +220,8 @@ module sec_ffe_pair #(
       reg  [ PROD_W-1:0] prod_reg;
       reg  [ PROD_W-1:0] prod_next;
       reg                sat;
+      wire [TARGET_W-1:0] held_twice = {{(TARGET_W - LIVE_W - 1) {live_reg[LIVE_W-1]}}, live_reg, 1'b0};
+      wire [HELD_W-1:0] held_up = {live_reg[LIVE_W-1], live_reg} + {1'b0, DRIFT_STEP};
       reg  [    Q_W-1:0] filt_q_reg;
       reg  [    Q_W-1:0] filt_q_next;
       wire [ROUND_W-1:0] filt_sum;
@@ -236,7 +252,17 @@ module sec_ffe_pair #(
         if (init_en) begin
           live_next = (k == PRE) ? {init_value, {GUARD_W{1'b0}}} : {LIVE_W{1'b0}};
         end else if (hold_en && (k == PRE - 1)) begin
-          live_next = hold_keep ? live_reg : {hold_value, {GUARD_W{1'b0}}};
+          if (!hold_keep) begin
+            live_next = {hold_value, {GUARD_W{1'b0}}};
+          end else if (hold_drift && tap_upd && ($signed(held_twice) < $signed(target_reg))) begin
+            // Only a ratio of -1 on the most negative main tap can carry the step past the top
+            live_next = (held_up[HELD_W-1] != held_up[LIVE_W-1]) ? {1'b0, {(LIVE_W - 1) {1'b1}}} :
+                held_up[LIVE_W-1:0];
+          end else if (hold_drift && tap_upd && ($signed(held_twice) > $signed(target_reg))) begin
+            live_next = live_reg - DRIFT_STEP;
+          end else begin
+            live_next = live_reg;
+          end
         end else if (exchange[k]) begin
           live_next = {shadow_reg, {GUARD_W{1'b0}}};
         end else if (tap_upd) begin

@@ -104,6 +104,8 @@ module sec_top #(
   wire [`SEC_COEF_W-1:0] cfg_ffe_hold;
   wire cfg_ffe_hold_en;
   wire cfg_hold_source;
+  wire cfg_hold_drift;
+  wire [`SEC_HOLD_RATIO_W-1:0] cfg_hold_ratio;
   wire [`SEC_COEF_W-1:0] cfg_ffe_init;
   wire [`SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
   wire [3:0] cfg_timing_pairs;
@@ -232,6 +234,7 @@ module sec_top #(
   wire [4:0] ffe_shift;
   wire ffe_hold_en;
   wire ffe_hold_keep;
+  wire ffe_hold_drift;
   wire ffe_init;
   wire [PAIRS-1:0] dfe_upd_en;
   wire [PAIRS-1:0] dfe_upd_negative;
@@ -329,6 +332,8 @@ module sec_top #(
       .cfg_ffe_hold           (cfg_ffe_hold),
       .cfg_ffe_hold_en        (cfg_ffe_hold_en),
       .cfg_hold_source        (cfg_hold_source),
+      .cfg_hold_drift         (cfg_hold_drift),
+      .cfg_hold_ratio         (cfg_hold_ratio),
       .cfg_ffe_init           (cfg_ffe_init),
       .cfg_filt_shift         (cfg_filt_shift),
       .cfg_timing_pairs       (cfg_timing_pairs),
@@ -534,6 +539,8 @@ module sec_top #(
       .upd_shift    (ffe_shift),
       .hold_en      (ffe_hold_en),
       .hold_keep    (ffe_hold_keep),
+      .hold_drift   (ffe_hold_drift),
+      .hold_ratio   (cfg_hold_ratio),
       .hold_value   (cfg_ffe_hold),
       .init_en      (ffe_init),
       .init_value   (cfg_ffe_init),
@@ -716,7 +723,9 @@ module sec_top #(
       .cfg_master       (cfg_master),
       .cfg_ffe_hold_en  (cfg_ffe_hold_en),
       .cfg_hold_source  (cfg_hold_source),
+      .cfg_hold_drift   (cfg_hold_drift),
       .timing_settled   (timing_settled),
+      .timing_lock      (timing_lock),
       .cfg_clip_holdoff (cfg_clip_holdoff),
       .cfg_step         (cfg_step),
       .cfg_rule_enable  (cfg_rule_enable),
@@ -771,6 +780,7 @@ module sec_top #(
       .ffe_shift        (ffe_shift),
       .ffe_hold_en      (ffe_hold_en),
       .ffe_hold_keep    (ffe_hold_keep),
+      .ffe_hold_drift   (ffe_hold_drift),
       .ffe_init         (ffe_init),
       .dfe_upd_en       (dfe_upd_en),
       .dfe_upd_negative (dfe_upd_negative),

@@ -290,11 +290,15 @@
 #define SEC_MSE_CFG_RESET               0x0000000Au
 #define SEC_FFE_HOLD_VALUE_SHIFT        0
 #define SEC_FFE_HOLD_VALUE_MASK         0x0003FFFFu
+#define SEC_FFE_HOLD_RATIO_SHIFT        18
+#define SEC_FFE_HOLD_RATIO_MASK         0x03FC0000u
+#define SEC_FFE_HOLD_DRIFT_SHIFT        29
+#define SEC_FFE_HOLD_DRIFT_MASK         0x20000000u
 #define SEC_FFE_HOLD_SOURCE_SHIFT       30
 #define SEC_FFE_HOLD_SOURCE_MASK        0x40000000u
 #define SEC_FFE_HOLD_ENABLE_SHIFT       31
 #define SEC_FFE_HOLD_ENABLE_MASK        0x80000000u
-#define SEC_FFE_HOLD_RESET              0xC0000000u
+#define SEC_FFE_HOLD_RESET              0xE3C00000u
 #define SEC_FFE_INIT_VALUE_SHIFT        0
 #define SEC_FFE_INIT_VALUE_MASK         0x0003FFFFu
 #define SEC_FFE_INIT_RESET              0x00002000u

@@ -19,6 +19,8 @@ GUARD = sec("GUARD_W")
 LIVE_W = sec("LIVE_W")
 LIVE_MAX = (1 << (LIVE_W - 1)) - 1
 LIVE_MIN = -(1 << (LIVE_W - 1))
+HOLD_RATIO_W = sec("HOLD_RATIO_W")
+HOLD_DRIFT_STEP = sec("HOLD_DRIFT_STEP")
 COEF_W = sec("COEF_W")
 GROUPS = sec("UPDATE_GROUPS")
 ALIGN_OFFSET = sec("ALIGN_OFFSET")
@@ -294,6 +296,7 @@ class SegmentEngine:
 
         self.timing = TimingLoop()
         self.loop_settled = False
+        self.ffe_full_landed = None
         self.settled_changes = [(self.start, False)]
         self.timing_pairs = {}
         self.timing_known = True
@@ -445,6 +448,8 @@ class SegmentEngine:
         watch = self.run.watch
         tracing = watch is not None and watch.first <= cycle <= watch.last
         before = self._watched() if tracing else None
+        # main tap as it stands in this cycle, for the drift of the held first precursor
+        main_tap = self.live.values["ffe"][self.pre] >> GUARD
 
         def note(cause):
             nonlocal before
@@ -466,8 +471,12 @@ class SegmentEngine:
                 self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_settled):
             if source:
                 kept = {}
+                drift = None
+                if self.controls.field(sec("REG_FFE_HOLD"), 29, 1) and self.timing.lock:
+                    ratio = sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 18, HOLD_RATIO_W), HOLD_RATIO_W)
+                    drift = (cycle + 1, main_tap * int(ratio))
                 self._land(cycle + 1, KEEP_READ, lambda: kept.update(value=self._hold_read()))
-                self._land(cycle + 1, HOLD, lambda: self._hold(kept["value"]))
+                self._land(cycle + 1, HOLD, lambda: self._hold(kept["value"], drift))
             else:
                 self._land(cycle + 1, HOLD, self._hold)
         if self.swap is not None and cycle + 1 == self.swap["end"]:
@@ -850,9 +859,11 @@ class SegmentEngine:
             return None
         return self.live.values["ffe"][tap].copy(), self.live.known["ffe"][tap].copy()
 
-    def _hold(self, kept=None):
+    def _hold(self, kept=None, drift=None):
         """First precursor at the end of t + 1: FFE_HOLD.VALUE as it stands in t + 1, or with
-        SOURCE set the live value it had in t + 1."""
+        SOURCE set the live value it had in t + 1. drift is (t + 1, main tap of t times RATIO of t)
+        with DRIFT and lock in t, and the kept value then steps toward half the product when an
+        FFE update of every tap lands at the end of t + 1."""
         tap = self.pre - 1
         if tap < 0:
             return
@@ -861,6 +872,10 @@ class SegmentEngine:
             known = True
         else:
             value, known = kept
+            if drift is not None and self.ffe_full_landed == drift[0]:
+                twice = 2 * value
+                value = np.where(twice < drift[1], np.minimum(value + HOLD_DRIFT_STEP, LIVE_MAX),
+                                 np.where(twice > drift[1], value - HOLD_DRIFT_STEP, value))
         self.live.values["ffe"][tap] = value
         self.live.known["ffe"][tap] = known
         self._changed("ffe")
@@ -1364,6 +1379,8 @@ class SegmentEngine:
 
     def _update(self, landing, name, rows, delta, ok):
         def apply():
+            if name == "ffe" and rows == slice(None):
+                self.ffe_full_landed = landing
             values = self.live.values[name]
             result, overflow = saturate_live(values[rows] + delta)
             values[rows] = result

@@ -28,6 +28,7 @@ LOCK_LIMIT_RESET = 0x08000
 LOCK_MSE_RESET = (0x008000, 0x004C00)
 MSE_LEAK_RESET = 0xA
 FFE_HOLD_RESET = 0
+FFE_HOLD_RATIO_RESET = 0xF0
 FFE_INIT_RESET = 0x02000
 FILT_SHIFT_RESET = 7
 
@@ -138,6 +139,8 @@ def _fields(build):
         ("DIV_COUNT", sec("REG_DIV_COUNT"), "COUNT", 19, 0, "RW", 0x01000),
         ("MSE_CFG", sec("REG_MSE_CFG"), "LEAK", 3, 0, "RW", MSE_LEAK_RESET),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_HOLD_RESET),
+        ("FFE_HOLD", sec("REG_FFE_HOLD"), "RATIO", 25, 18, "RW", FFE_HOLD_RATIO_RESET),
+        ("FFE_HOLD", sec("REG_FFE_HOLD"), "DRIFT", 29, 29, "RW", 1),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "SOURCE", 30, 30, "RW", 1),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "ENABLE", 31, 31, "RW", 1),
         ("FFE_INIT", REG_FFE_INIT, "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_INIT_RESET),

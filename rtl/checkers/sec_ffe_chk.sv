@@ -14,6 +14,9 @@ module sec_ffe_chk #(
     input logic [                                     4:0] upd_shift,
     input logic                                            hold_en,
     input logic                                            hold_keep,
+    input logic                                            hold_drift,
+    input logic [                    `SEC_HOLD_RATIO_W-1:0] hold_ratio,
+    input logic                                            upd_main,
     input logic [                         `SEC_COEF_W-1:0] hold_value,
     input logic                                            init_en,
     input logic [                         `SEC_COEF_W-1:0] init_value,
@@ -32,7 +35,9 @@ module sec_ffe_chk #(
     input logic [                         `SEC_LIVE_W+1:0] step_head_3,
     input logic [                                     4:0] mark_reg,
     input logic                                            count_run_reg,
-    input logic [                                TAPS-1:0] token_reg
+    input logic [                                TAPS-1:0] token_reg,
+    input logic [             `SEC_PAIRS*`SEC_LIVE_W-1:0] held_live,
+    input logic [             `SEC_PAIRS*`SEC_COEF_W-1:0] main_live
 );
 
   localparam int PAIRS = `SEC_PAIRS;
@@ -68,6 +73,32 @@ module sec_ffe_chk #(
   logic [PAIRS-1:0] res_sign;
 
   assign wave_active = (|mark_reg) || count_run_reg || (|token_reg);
+
+  // Drift of the held first precursor, one step per full update toward RATIO times the main
+  // tap of the cycle before
+  localparam longint LIVE_TOP = (longint'(1) <<< (`SEC_LIVE_W - 1)) - 1;
+  logic [PAIRS*`SEC_COEF_W-1:0] main_before;
+  logic [`SEC_HOLD_RATIO_W-1:0] ratio_before;
+  logic [PAIRS*`SEC_LIVE_W-1:0] held_expected;
+
+  always_ff @(posedge clk) begin
+    main_before  <= main_live;
+    ratio_before <= hold_ratio;
+  end
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      longint held, target, next;
+      held = longint'($signed(held_live[`SEC_LIVE_W*p+:`SEC_LIVE_W]));
+      target = longint'($signed(main_before[`SEC_COEF_W*p+:`SEC_COEF_W])) * longint'($signed(ratio_before));
+      next = held;
+      if (hold_drift && upd_en[p] && !upd_main) begin
+        if (2 * held < target) next = (held + `SEC_HOLD_DRIFT_STEP > LIVE_TOP) ? LIVE_TOP : held + `SEC_HOLD_DRIFT_STEP;
+        else if (2 * held > target) next = held - `SEC_HOLD_DRIFT_STEP;
+      end
+      held_expected[`SEC_LIVE_W*p+:`SEC_LIVE_W] = `SEC_LIVE_W'(next);
+    end
+  end
 
   // Expected live_q after an init, and the slots past TAPS
   always_ff @(posedge clk) begin
@@ -139,12 +170,17 @@ module sec_ffe_chk #(
 
   a_hold_keep :
   assert property (@(posedge clk) disable iff (reset) ((ready_count >= 3'd2) && hold_en && hold_keep &&
-      !init_en && (filt_shift == $past(
+      !hold_drift && !init_en && (filt_shift == $past(
       filt_shift
   ))) |=> ##1 (hold_q == $past(
       hold_q
   )))
   else $error("first precursor moved while its live value is held");
+
+  a_hold_drift :
+  assert property (@(posedge clk) disable iff (reset) ((ready_count >= 3'd2) && hold_en && hold_keep &&
+      !init_en) |=> (held_live == $past(held_expected)))
+  else $error("held first precursor off its drift step");
 
   a_live_q_pad :
   assert property (@(posedge clk) disable iff (reset) (live_q & pad_mask) == '0)
@@ -196,6 +232,9 @@ bind sec_ffe sec_ffe_chk #(
     .upd_shift    (upd_shift),
     .hold_en      (hold_en),
     .hold_keep    (hold_keep),
+    .hold_drift   (hold_drift),
+    .hold_ratio   (hold_ratio),
+    .upd_main     (upd_main),
     .hold_value   (hold_value),
     .init_en      (init_en),
     .init_value   (init_value),
@@ -214,5 +253,9 @@ bind sec_ffe sec_ffe_chk #(
     .step_head_3  (g_pair[3].u_pair.delay_reg[0]),
     .mark_reg     (mark_reg),
     .count_run_reg(count_run_reg),
-    .token_reg    (token_reg)
+    .token_reg    (token_reg),
+    .held_live    ({g_pair[3].u_pair.g_tap[PRE-1].live_reg, g_pair[2].u_pair.g_tap[PRE-1].live_reg,
+                    g_pair[1].u_pair.g_tap[PRE-1].live_reg, g_pair[0].u_pair.g_tap[PRE-1].live_reg}),
+    .main_live    ({g_pair[3].u_pair.main_tap, g_pair[2].u_pair.main_tap, g_pair[1].u_pair.main_tap,
+                    g_pair[0].u_pair.main_tap})
 );

@@ -20,6 +20,8 @@ int n_reset_landings;
 int ref_prev_ffe_shift;
 bit ref_prev_hold;
 bit ref_prev_keep;
+bit ref_prev_drift;
+int n_drifts;
 
 // FILT_CFG.SHIFT by cycle, drawn the first time a cycle is asked for
 int filt_shift_of[longint];
@@ -580,6 +582,9 @@ task automatic ref_compare(longint t, bit landing_only = 0);
     fail($sformatf("ffe_hold_en %0b, expected %0b", dut_ffe_hold, ref_prev_hold));
   if (dut_ffe_keep !== ref_prev_keep)
     fail($sformatf("ffe_hold_keep %0b, expected %0b", dut_ffe_keep, ref_prev_keep));
+  if (dut_ffe_drift !== ref_prev_drift)
+    fail($sformatf("ffe_hold_drift %0b, expected %0b", dut_ffe_drift, ref_prev_drift));
+  if (ref_prev_drift && ref_prev_hold && ref_prev_keep) n_drifts++;
   if (dut_ffe_init !== (init_group == 0) || dut_dfe_init !== (init_group == 0))
     fail($sformatf(
          "ffe_init %0b dfe_init %0b, expected %0b", dut_ffe_init, dut_dfe_init, init_group == 0));
@@ -645,6 +650,7 @@ task automatic ref_end_cycle(longint t);
   ref_prev_ffe_shift = class_shift(CLASS_FFE);
   ref_prev_hold = hold_condition();
   ref_prev_keep = cur_hold_source;
+  ref_prev_drift = cur_hold_drift && cur_lock;
   ref_prev_valid = 1;
 endtask
 
@@ -661,6 +667,7 @@ task automatic ref_cycle(longint t);
     ref_prev_ffe_shift = class_shift(CLASS_FFE);
     ref_prev_hold = 0;
     ref_prev_keep = 0;
+    ref_prev_drift = 0;
     ref_prev_valid = 1;
     return;
   end

@@ -92,6 +92,8 @@ module tb_adapt #(
   logic cur_hold_en, nxt_hold_en;
   logic cur_hold_source, nxt_hold_source;
   logic cur_started, nxt_started;
+  logic cur_hold_drift, nxt_hold_drift;
+  logic cur_lock, nxt_lock;
   logic [15:0] cur_holdoff, nxt_holdoff;
   logic [`SEC_STEP_REGS*32-1:0] cur_step, nxt_step;
   logic cur_swap, nxt_swap;
@@ -136,6 +138,7 @@ module tb_adapt #(
   logic [4:0] dut_ffe_shift, dut_dfe_shift;
   logic dut_ffe_hold, dut_ffe_init, dut_dfe_init, dut_thp_init;
   logic dut_ffe_keep;
+  logic dut_ffe_drift;
   logic dut_cap_valid;
   logic [31:0] dut_cap_index;
   logic dut_ovf_cancel, dut_ovf_fext, dut_frozen;
@@ -157,7 +160,9 @@ module tb_adapt #(
       .cfg_master       (cur_master),
       .cfg_ffe_hold_en  (cur_hold_en),
       .cfg_hold_source  (cur_hold_source),
+      .cfg_hold_drift   (cur_hold_drift),
       .timing_settled   (cur_started),
+      .timing_lock      (cur_lock),
       .cfg_clip_holdoff (cur_holdoff),
       .cfg_step         (cur_step),
       .cfg_rule_enable  (1'b0),
@@ -212,6 +217,7 @@ module tb_adapt #(
       .ffe_shift        (dut_ffe_shift),
       .ffe_hold_en      (dut_ffe_hold),
       .ffe_hold_keep    (dut_ffe_keep),
+      .ffe_hold_drift   (dut_ffe_drift),
       .ffe_init         (dut_ffe_init),
       .dfe_upd_en       (dut_dfe_en),
       .dfe_upd_negative (dut_dfe_neg),
@@ -422,6 +428,8 @@ module tb_adapt #(
     cur_hold_en    <= nxt_hold_en;
     cur_hold_source <= nxt_hold_source;
     cur_started    <= nxt_started;
+    cur_hold_drift <= nxt_hold_drift;
+    cur_lock       <= nxt_lock;
     cur_holdoff    <= nxt_holdoff;
     cur_step       <= nxt_step;
     cur_swap       <= nxt_swap;
@@ -542,6 +550,7 @@ module tb_adapt #(
       require(n_init_writes, "an INIT write");
       require(n_holds, "an FFE hold");
       require(n_keeps, "an FFE hold of the live value");
+      require(n_drifts, "an FFE hold that drifts");
       require(n_holds - n_keeps, "an FFE hold of FFE_HOLD.VALUE");
       require(n_frozen_clip, "a decision frozen by a clip");
       require(n_frozen_freeze, "a decision frozen by CTRL.FREEZE");

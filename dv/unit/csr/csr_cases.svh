@@ -32,7 +32,8 @@
         cfg_div_count !== ref_rw['h046][19:0] || cfg_mse_leak !== ref_rw['h047][3:0])
       fail("MSE outputs");
     if (cfg_ffe_hold !== ref_rw['h048][17:0] || cfg_ffe_hold_en !== ref_rw['h048][31] ||
-        cfg_hold_source !== ref_rw['h048][30])
+        cfg_hold_source !== ref_rw['h048][30] || cfg_hold_drift !== ref_rw['h048][29] ||
+        cfg_hold_ratio !== ref_rw['h048][25:18])
       fail("FFE_HOLD outputs");
     if (cfg_ffe_init !== ref_rw['h049][17:0] || cfg_filt_shift !== ref_rw['h04A][3:0])
       fail("FFE_INIT and FILT_CFG outputs");

@@ -45,7 +45,7 @@
       'h043: return 32'h1F;
       'h044, 'h045, 'h055: return 32'hFFFFFF;
       'h047: return 32'hF;
-      'h048: return {2'b11, 12'd0, 18'h3FFFF};
+      'h048: return {3'b111, 3'd0, 8'hFF, 18'h3FFFF};
       'h049: return 32'h3FFFF;
       'h04A: return 32'hF;
       'h050: return {11'd0, 5'h1F, 3'd0, 5'h1F, 4'd0, 4'hF};
@@ -116,7 +116,7 @@
       'h055: return (THP != 0) ? `SEC_LOCK_MSE_THP_RESET : `SEC_LOCK_MSE_RESET;
       'h046: return `SEC_DIV_COUNT_RESET;
       'h047: return `SEC_MSE_CFG_RESET;
-      'h048: return 32'hC000_0000;
+      'h048: return `SEC_FFE_HOLD_RESET;
       'h049: return `SEC_FFE_INIT_RESET;
       'h04A: return `SEC_FILT_CFG_RESET;
       'h04D: return 32'h2000;

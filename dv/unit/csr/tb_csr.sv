@@ -164,6 +164,8 @@ module tb_csr #(
   logic [17:0] cfg_ffe_hold;
   logic cfg_ffe_hold_en;
   logic cfg_hold_source;
+  logic cfg_hold_drift;
+  logic [`SEC_HOLD_RATIO_W-1:0] cfg_hold_ratio;
   logic [17:0] cfg_ffe_init;
   logic [`SEC_FILT_SHIFT_W-1:0] cfg_filt_shift;
   logic [3:0] cfg_timing_pairs;
@@ -239,6 +241,8 @@ module tb_csr #(
       .cfg_ffe_hold           (cfg_ffe_hold),
       .cfg_ffe_hold_en        (cfg_ffe_hold_en),
       .cfg_hold_source        (cfg_hold_source),
+      .cfg_hold_drift         (cfg_hold_drift),
+      .cfg_hold_ratio         (cfg_hold_ratio),
       .cfg_ffe_init           (cfg_ffe_init),
       .cfg_filt_shift         (cfg_filt_shift),
       .cfg_timing_pairs       (cfg_timing_pairs),

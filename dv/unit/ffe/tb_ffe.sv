@@ -51,6 +51,8 @@ module tb_ffe #(
   logic [4:0] upd_shift;
   logic hold_en;
   logic hold_keep;
+  logic hold_drift;
+  logic [`SEC_HOLD_RATIO_W-1:0] hold_ratio;
   logic [17:0] hold_value;
   logic init_en;
   logic [17:0] init_value;
@@ -92,6 +94,8 @@ module tb_ffe #(
       .upd_shift    (upd_shift),
       .hold_en      (hold_en),
       .hold_keep    (hold_keep),
+      .hold_drift   (hold_drift),
+      .hold_ratio   (hold_ratio),
       .hold_value   (hold_value),
       .init_en      (init_en),
       .init_value   (init_value),
@@ -150,6 +154,11 @@ module tb_ffe #(
   int init_updates;
   int hold_exchanges;
   int keep_updates;
+  int drift_steps;
+  int drift_stays;
+  // Drift target of the next cycle: main tap times RATIO, and whether it is known
+  longint drift_target[PAIRS];
+  bit drift_known[PAIRS];
   int zero_steps;
   int clamped_steps;
   int saturating_inits;
@@ -557,6 +566,8 @@ module tb_ffe #(
     hold_en = 1'b0;
     hold_keep = $urandom();
     hold_value = $urandom();
+    hold_drift = $urandom_range(0, 2) != 0;
+    hold_ratio = $urandom_range(0, 7) == 0 ? 8'h80 : 8'($urandom());
     foreach (hold_start[i]) begin
       if (c >= hold_start[i] && c < hold_stop[i]) begin
         hold_en = 1'b1;
@@ -740,6 +751,12 @@ module tb_ffe #(
       bit upd;
       bit main_only;
       bit any_hit;
+      longint target;
+      bit target_known;
+      target = drift_target[p];
+      target_known = drift_known[p];
+      drift_target[p] = (live_ref[p][PRE] >>> GUARD) * longint'($signed(hold_ratio));
+      drift_known[p] = live_known[p][PRE];
       upd = (j >= 0 && n >= 0) ? upd_plan[p][n] : 1'b0;
       main_only = upd && main_plan[n];
       updating |= upd;
@@ -787,6 +804,14 @@ module tb_ffe #(
           if (!hold_keep) begin
             live_ref[p][k]   = sext(hold_value, 18) <<< GUARD;
             live_known[p][k] = 1;
+          end else if (hold_drift && upd && !main_only) begin
+            // One step toward half the target, saturating only at the top
+            if (2 * old_live < target) live_ref[p][k] = (old_live + `SEC_HOLD_DRIFT_STEP > LIVE_MAX) ?
+                LIVE_MAX : old_live + `SEC_HOLD_DRIFT_STEP;
+            else if (2 * old_live > target) live_ref[p][k] = old_live - `SEC_HOLD_DRIFT_STEP;
+            live_known[p][k] = old_known && target_known;
+            if (2 * old_live == target) drift_stays++;
+            else drift_steps++;
           end else if (upd) keep_updates++;
         end else if (exchange[k]) begin
           live_ref[p][k]   = shadow_ref[p][k] <<< GUARD;
@@ -1044,6 +1069,7 @@ module tb_ffe #(
     $display("steps used: zero %0d, clamped %0d, dithered %0d; holds on an exchange %0d, kept over an update %0d",
              zero_steps, clamped_steps, dithered_steps, hold_exchanges, keep_updates);
 
+    $display("drifts of a kept first precursor: %0d steps, %0d at the target", drift_steps, drift_stays);
     for (int i = 0; i < 5; i++)
     $display(
         "FFE copies at shift %0d: rounded up %0d, down %0d, saturated %0d",
@@ -1067,6 +1093,7 @@ module tb_ffe #(
                   hold_exchanges == 0))
       fail("no init met a hold and an update, or no hold met an exchange");
     if (adapt && keep_updates == 0) fail("no kept first precursor met an update");
+    if (adapt && drift_steps == 0) fail("no kept first precursor drifted");
     if (gain) begin
       $display("updates marked for the main tap: main tap %0d, other taps left alone %0d",
                main_updates, masked_updates);
