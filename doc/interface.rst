@@ -1599,17 +1599,23 @@ twin apply the same hold.
 A held live value pins the relation between the FFE and the phase where the
 loop settled, so the loop stays near its start phase. That is fine near the
 optimum but not half a symbol away, where a symbol-spaced FFE equalizes
-poorly. On the mid cable at 400 MBd a slave that starts 64 codes late
-settles with the first precursor near -0.7 times the main tap, moves only 6
-codes and never locks in TRACK. So, with ``FFE_HOLD.DRIFT`` set as well (the
-reset value), the held tap walks slowly toward ``FFE_HOLD.RATIO`` times the
-main tap, and the loop follows it to the phase where the FFE wants that
-ratio. The reset RATIO of -16/128 is near the MMSE ratio at the best phase
-of the mid cable at both rates and of the long cable at 200 MBd. A start
-anywhere in the symbol then ends within a few codes of the same phase (about
-8 codes before the pulse peak on the mid cable at 400 MBd). On the short
-cable, whose best ratio is near -0.03, the reset RATIO costs about 3 dB of
-MMSE margin, and software that knows its cable can write its own ratio.
+poorly. On the mid cable at 400 MBd a slave that starts 64 codes late moves
+only 6 codes and never locks in TRACK. With ``FFE_HOLD.DRIFT`` set, the held
+tap walks slowly toward ``FFE_HOLD.RATIO`` times the main tap, and the loop
+follows it to the phase where the FFE wants that ratio. The RATIO reset
+value of -16/128 is near the MMSE ratio at the best phase of the mid cable
+at both rates and of the long cable at 200 MBd, about 8 codes before the
+pulse peak on the mid cable at 400 MBd. On the short cable, whose best
+ratio is near -0.03, it costs about 3 dB of MMSE margin, so software that
+knows its cable can write its own ratio.
+
+DRIFT resets to 0 because the slave's phase moves its transmit clock as
+well, and the partner's equalizer must follow. A slave that starts 64 codes
+late on the mid cable at 400 MBd settles late in EQUALIZE and then drifts
+about 44 codes in the last 11,000 beats of it. It reaches TRACK with no
+wrong decision, but the master's FFE, in its finest EQUALIZE gears, cannot
+follow such a move, and its MSE ends near 2.5 level squared. Software sets
+DRIFT where the partner can retrain or is still equalizing.
 
 The drift moves the tap only while the loop is locked, so a drift that closes
 the eye stops itself until the other taps have caught up and lock returns.
@@ -2714,7 +2720,7 @@ ignore writes.
      - 29
      - DRIFT
      - RW
-     - 1
+     - 0
      - 1 to walk a held live value toward RATIO times the main tap while
        the loop is locked
    * -

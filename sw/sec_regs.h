@@ -298,7 +298,7 @@
 #define SEC_FFE_HOLD_SOURCE_MASK        0x40000000u
 #define SEC_FFE_HOLD_ENABLE_SHIFT       31
 #define SEC_FFE_HOLD_ENABLE_MASK        0x80000000u
-#define SEC_FFE_HOLD_RESET              0xE3C00000u
+#define SEC_FFE_HOLD_RESET              0xC3C00000u
 #define SEC_FFE_INIT_VALUE_SHIFT        0
 #define SEC_FFE_INIT_VALUE_MASK         0x0003FFFFu
 #define SEC_FFE_INIT_RESET              0x00002000u

@@ -140,7 +140,7 @@ def _fields(build):
         ("MSE_CFG", sec("REG_MSE_CFG"), "LEAK", 3, 0, "RW", MSE_LEAK_RESET),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_HOLD_RESET),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "RATIO", 25, 18, "RW", FFE_HOLD_RATIO_RESET),
-        ("FFE_HOLD", sec("REG_FFE_HOLD"), "DRIFT", 29, 29, "RW", 1),
+        ("FFE_HOLD", sec("REG_FFE_HOLD"), "DRIFT", 29, 29, "RW", 0),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "SOURCE", 30, 30, "RW", 1),
         ("FFE_HOLD", sec("REG_FFE_HOLD"), "ENABLE", 31, 31, "RW", 1),
         ("FFE_INIT", REG_FFE_INIT, "VALUE", sec("COEF_W") - 1, 0, "RW", FFE_INIT_RESET),

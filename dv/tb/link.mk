@@ -7,7 +7,7 @@
 TOP_TESTS_LINK := top_link top_link_mid_200 top_link_short_400 top_link_short_200 \
                   top_link_long_400 top_link_long_200 top_link_early top_link_late \
                   top_link_early_200 top_link_ppm top_link_ppm_m100 top_link_ppm_200 \
-                  top_link_ppm_m100_200
+                  top_link_ppm_m100_200 top_link_late_drift
 TESTS += $(TOP_TESTS_LINK)
 TOP_TESTS_LINK += top_link_mid_400_full
 
@@ -17,7 +17,7 @@ TOP_TESTS_LINK_THP := top_link_thp top_link_thp_mid_200 top_link_thp_short_400 \
                       top_link_thp_short_200 top_link_thp_long_400 top_link_thp_long_200 \
                       top_link_thp_late_arm top_link_thp_retrain_armed top_link_thp_rate_armed \
                       top_link_thp_early top_link_thp_late top_link_thp_ppm top_link_thp_ppm_m100 \
-                      top_link_thp_ppm_200 top_link_thp_ppm_m100_200
+                      top_link_thp_ppm_200 top_link_thp_ppm_m100_200 top_link_thp_late_drift
 TESTS += $(TOP_TESTS_LINK_THP)
 
 LINK_OUT     := $(BUILD)/link
@@ -55,6 +55,9 @@ link_dir = $(if $(filter %_full,$(1)),full,obj)
 link_args_top_link_early    := +test=top_link +slave_offset=-23
 link_args_top_link_late     := +test=top_link +slave_offset=64 +startup_limit=400000
 link_args_top_link_thp_late := +test=top_link_thp +slave_offset=64 +startup_limit=400000
+# The _drift tests start half a symbol late with FFE_HOLD.DRIFT set
+link_args_top_link_late_drift     := $(link_args_top_link_late) +slave_ffe_hold=e3c00000
+link_args_top_link_thp_late_drift := $(link_args_top_link_thp_late) +slave_ffe_hold=e3c00000
 link_args_top_link_early_200 := +test=top_link_mid_200 +slave_offset=-23
 link_args_top_link_ppm      := +test=top_link +ppm=100
 link_args_top_link_ppm_m100 := +test=top_link +ppm=-100

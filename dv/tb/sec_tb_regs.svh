@@ -77,7 +77,7 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_MSE_DIV, "MSE_DIV_THRESH", REG_RW, mse_div_reset(), 32'h00ff_ffff);
   reg_add(`SEC_REG_DIV_COUNT, "DIV_COUNT", REG_RW, 32'h0000_1000, 32'h000f_ffff);
   reg_add(`SEC_REG_MSE_CFG, "MSE_CFG", REG_RW, 32'h0000_000a, 32'h0000_000f);
-  reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'he3c0_0000, 32'he3ff_ffff);
+  reg_add(`SEC_REG_FFE_HOLD, "FFE_HOLD", REG_RW, 32'hc3c0_0000, 32'he3ff_ffff);
   reg_add(`SEC_REG_FFE_INIT, "FFE_INIT", REG_RW, 32'h0000_2000, 32'h0003_ffff);
   reg_add(`SEC_REG_FILT_CFG, "FILT_CFG", REG_RW, 32'h0000_0007, 32'h0000_000f);
   reg_add(`SEC_REG_GEAR_LEN_1, "GEAR_LEN_1", REG_RW, 32'h0000_0400, 32'h070f_ffff);

@@ -309,8 +309,8 @@ task automatic controls_cycle();
   if (chance(500)) nxt_hold_en = !nxt_hold_en;
   if (chance(500)) nxt_hold_source = !nxt_hold_source;
   if (chance(300)) nxt_started = !nxt_started;
-  if (chance(400)) nxt_hold_drift = !nxt_hold_drift;
-  if (chance(200)) nxt_lock = !nxt_lock;
+  if (chance(4000)) nxt_hold_drift = !nxt_hold_drift;
+  if (chance(3000)) nxt_lock = !nxt_lock;
   if (chance(300)) nxt_holdoff = 16'(chance(100000) ? pick(49, 300) : pick(0, 48));
   // Twice the old rate of writes, as the table has twice the words
   if (chance(1400)) begin
