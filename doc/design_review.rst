@@ -500,3 +500,23 @@ yet, and the row stays open until that test passes.
        for the whole lock wait. Reset values unchanged.
      - ``top_thp_track_lock_loss``, ``top_thp_track_fast_2500_400``,
        ``timing_mse_400``, ``timing_thp_mse_400``, mutant m097
+   * - 42
+     - A slave that starts half a symbol late on the mid cable at 400 MBd
+       passes EQUALIZE, but the first precursor hold pins the FFE to the
+       start phase. The loop moves 6 codes, never locks in TRACK, and 369 to
+       658 of 2,048 decisions per pair are wrong. Starts 32 to 56 codes late
+       fail the same way.
+     - high
+     - Partly fixed. With ``FFE_HOLD.DRIFT`` set, the held tap steps toward
+       ``FFE_HOLD.RATIO`` times the main tap at every full FFE update while
+       the loop is locked, and the loop follows it. Half a symbol late the
+       slave then moves 55 codes, locks 158 beats into TRACK and makes no
+       wrong decision. The slave's transmit clock moves with it, and the
+       master's FFE, in its finest EQUALIZE gears, cannot follow a move of
+       44 codes in 11,000 beats (master MSE 2.4 to 2.9 level squared), so
+       DRIFT resets to 0 and the late start stays open (known issue).
+     - ``ffe_adapt_400``, ``ffe_adapt_200`` (drift against the unit
+       reference), ``adapt_unit_400``, ``adapt_unit_thp_400``, the bound
+       checker's ``a_hold_drift``, the model's trace check of both late
+       slaves; failing (known issues): ``top_link_late_drift``,
+       ``top_link_thp_late_drift``
