@@ -497,6 +497,19 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   and 33 of 2,048 decisions on two pairs are wrong, above the 1 % bound.
   These two runs predate the testbench's PCS model, which now takes the
   partner along on `retrain_req`, and have not been rerun since.
+- `FFE_HOLD.DRIFT` (reset 0) lets the held first precursor step toward
+  `FFE_HOLD.RATIO` (reset -16/128) times the main tap while the loop is
+  locked, and the loop follows it to the cable's best phase. With it set, a
+  slave that starts half a symbol late moves 55 codes and trains with no
+  wrong decision, but the move comes late in EQUALIZE and its transmit
+  clock moves with it. The master's FFE, in its finest gears by then,
+  cannot follow (MSE 2.4 to 2.9 level squared in the DFE build, 1.5 to 1.9
+  in the THP build, against 0.75), so the master fails its EQUALIZE check
+  and the link does not reach TRACK within 400,000 beats
+  (`top_link_late_drift`, `top_link_thp_late_drift`). DRIFT therefore
+  resets to 0. The ratio costs about 3 dB on the short cable in the float
+  model. A late start needs the move to finish while the partner is still
+  equalizing, or a partner that re-equalizes after it.
 - A slave 100 ppm from its partner from reset takes the frequency while the
   settling wait holds its phase, because its free FFE lags the sliding phase
   and the detector average on the open eyes points the way the loop must
