@@ -684,13 +684,10 @@ task automatic test_bad_set_retrain(string name);
   states_expect(order, first_visit, "bad set");
   if (retrain_cycles.size() != 1)
     fail($sformatf("retrain_req high in %0d cycles, expected 1", retrain_cycles.size()));
-  // The THP build's figures are printed only, as no twin of its start-up runs at this size
+  // No twin of the THP start-up runs at this size, so the THP build is held
+  // to its reset MSE_DIV_THRESH, the level its own divergence count uses
   if (THP == 0) retrain_mse_check("after the retrain", RETRAIN_MSE_RESET);
-  else
-    for (int p = 0; p < PAIRS; p++) begin
-      mm_read(`SEC_REG_MSE0 + p, status);
-      $display("after the retrain: MSE_%0d %0.4f", p, real'(status) / 65536.0);
-    end
+  else retrain_mse_check("after the retrain", real'(mse_div_reset()) / 65536.0);
   test_end(name);
 endtask
 
