@@ -272,8 +272,11 @@ endtask
 
 // MSE_EQ_THRESH above MSE_DIV_THRESH breaks the register rule: every pair
 // enters TRACK above the divergence threshold and diverges after DIV_COUNT
-// decisions. With the rule kept the same start-up stays in TRACK.
+// decisions. With the rule kept at the DFE build's reset thresholds the same
+// start-up stays in TRACK.
 localparam int RULE_DIV_COUNT = 64;
+localparam logic [31:0] RULE_MSE_EQ = 32'h0000_c000;
+localparam logic [31:0] RULE_MSE_DIV = 32'h0001_0000;
 
 task automatic test_mse_rule(string name);
   logic [31:0] status;
@@ -302,8 +305,9 @@ task automatic test_mse_rule(string name);
     fail($sformatf("IRQ_STATUS %h, expected TRAIN_DONE and DIVERGE", status));
   irq_clear_all();
 
-  // Rule kept: MSE_EQ_THRESH equal to MSE_DIV_THRESH
-  mm_write(`SEC_REG_MSE_DIV, 32'h00ff_ffff);
+  // Rule kept: both thresholds at reset
+  mm_write(`SEC_REG_MSE_EQ, RULE_MSE_EQ);
+  mm_write(`SEC_REG_MSE_DIV, RULE_MSE_DIV);
   mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
   training_start();
   wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
@@ -311,10 +315,14 @@ task automatic test_mse_rule(string name);
   if (train_state !== `SEC_ST_TRACK)
     fail($sformatf("left TRACK with the rule kept (%s)", state_name(train_state)));
   mm_read(`SEC_REG_IRQ_STATUS, status);
-  if (status[`SEC_IRQ_DIVERGE]) fail("DIVERGE with MSE_EQ_THRESH at MSE_DIV_THRESH");
+  if (status[`SEC_IRQ_DIVERGE]) fail("DIVERGE with MSE_EQ_THRESH below MSE_DIV_THRESH");
   for (int p = 0; p < PAIRS; p++) begin
     mm_read(`SEC_REG_MSE0 + p, status);
-    $display("TRACK with the rule kept: MSE_%0d %0.4f", p, real'(status) / 65536.0);
+    $display("TRACK with the rule kept: MSE_%0d %0.4f (MSE_DIV_THRESH %0.4f)", p, real'(status) / 65536.0,
+             real'(RULE_MSE_DIV) / 65536.0);
+    if (status > RULE_MSE_DIV)
+      fail($sformatf("TRACK with the rule kept: MSE_%0d %0.4f above MSE_DIV_THRESH", p,
+                     real'(status) / 65536.0));
   end
   test_end(name);
 endtask
