@@ -289,9 +289,9 @@ task automatic ffe_peak_check(string what);
   end
 endtask
 
-// Symbol errors are printed only, because the raised noise makes a few.
+// The raised noise makes a few symbol errors, held to 1 % on each pair.
 task automatic test_track_drift_long(string name, int intervals, int interval_beats);
-  int lock_beats, symbol_errors;
+  int lock_beats;
   int ppm[2] = '{100, -50};
   test_begin({name, ".trace"});
   max_cycles = 2 * (STARTUP_BEATS + intervals * interval_beats);
@@ -303,7 +303,7 @@ task automatic test_track_drift_long(string name, int intervals, int interval_be
     lock_hold(interval_beats, interval == 0 ? TRACK_SETTLE : 0, what, lock_beats);
     phase_report(what);
     ffe_peak_check(what);
-    report_recent_errors(interval_beats, what, symbol_errors);
+    pair_errors_check(interval_beats, what);
     if (interval == intervals / 2 - 1) u_interp.offset_ppm = ppm[1];
     // LOCK_LOST is sticky, so each interval must report only its own loss
     lock_lost_clear();

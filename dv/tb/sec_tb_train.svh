@@ -224,22 +224,44 @@ task automatic monitors_read(output logic [31:0] status);
 endtask
 
 // Decisions against the far-end levels over the last beats taken
-task automatic report_recent_errors(int beats, string what, output int errors_seen);
-  int compared = 0;
+task automatic recent_pair_errors(int beats, output int errors[PAIRS], output int compared);
   int first = u_decision_sink.beat_data.size() - beats;
-  errors_seen = 0;
+  compared = 0;
+  for (int p = 0; p < PAIRS; p++) errors[p] = 0;
   if (first < FLUSH + FFE_PRE) first = FLUSH + FFE_PRE;
   for (int b = first; b < u_decision_sink.beat_data.size(); b++) begin
     int n = b - FFE_PRE;
     if (n < FAR_DELAY || n - FAR_DELAY >= far_sent.size()) continue;
+    compared++;
     for (int p = 0; p < PAIRS; p++) begin
       int index = int'(u_decision_sink.beat_data[b][`SEC_DEC_W*p+`SEC_SOFT_W+:`SEC_SYM_IDX_W]);
       int sent = int'($signed(far_sent[n-FAR_DELAY][`SEC_LEVEL_W*p+:`SEC_LEVEL_W]));
-      compared++;
-      if (2 * index - 15 != sent) errors_seen++;
+      if (2 * index - 15 != sent) errors[p]++;
     end
   end
-  $display("%s: %0d symbol errors in %0d", what, errors_seen, compared);
+endtask
+
+task automatic report_recent_errors(int beats, string what, output int errors_seen);
+  int errors[PAIRS];
+  int compared;
+  recent_pair_errors(beats, errors, compared);
+  errors_seen = 0;
+  for (int p = 0; p < PAIRS; p++) errors_seen += errors[p];
+  $display("%s: %0d symbol errors in %0d", what, errors_seen, compared * PAIRS);
+endtask
+
+// At most 1 % symbol errors on each pair, as on a link
+task automatic pair_errors_check(int beats, string what);
+  int errors[PAIRS];
+  int compared;
+  recent_pair_errors(beats, errors, compared);
+  if (compared == 0) fail($sformatf("%s: no decisions to compare", what));
+  for (int p = 0; p < PAIRS; p++) begin
+    $display("%s: pair %0d %0d symbol errors in %0d", what, p, errors[p], compared);
+    if (errors[p] * 100 > compared)
+      fail($sformatf("%s: %0d symbol errors on pair %0d in %0d, above 1 %%", what, errors[p], p,
+                     compared));
+  end
 endtask
 
 // The slave holds the first precursor tap in EQUALIZE and TRACK. We hold it
@@ -310,8 +332,7 @@ endtask
 // Lock needs every selected pair's MSE below LOCK_MSE, and the MSE average
 // still holds the short start-up's error when the set comes in (several
 // level squared in the THP build). We select the detector pairs once it has
-// fallen below, or after MSE_SETTLE beats, and leave any judgement to the
-// test, because a line that stays above is what the long-cable runs look for.
+// fallen below, and fail the test if it has not within MSE_SETTLE beats.
 localparam int MSE_SETTLE = 8192;
 
 task automatic mse_settle_wait();
@@ -330,6 +351,7 @@ task automatic mse_settle_wait();
   end
   $display("MSE %s LOCK_MSE %0d beats after the swap", above ? "still above" : "below",
            u_sample_source.beats - start);
+  if (above) fail($sformatf("MSE not below LOCK_MSE %h within %0d beats of the swap", threshold, MSE_SETTLE));
 endtask
 
 // Freeze, stop the line and read back the live window, the monitors and status
