@@ -272,9 +272,12 @@ endtask
 
 // MSE_EQ_THRESH above MSE_DIV_THRESH breaks the register rule: every pair
 // enters TRACK above the divergence threshold and diverges after DIV_COUNT
-// decisions. With the rule kept at the DFE build's reset thresholds the same
-// start-up stays in TRACK.
+// decisions. With the rule kept at the DFE build's reset thresholds the line
+// must stay in TRACK. The short start-up never brings the MSE below the reset
+// MSE_EQ_THRESH of 0.75, so the second start-up runs every start-up register
+// at reset.
 localparam int RULE_DIV_COUNT = 64;
+localparam int RULE_STARTUP_BOUND = 400000;
 localparam logic [31:0] RULE_MSE_EQ = 32'h0000_c000;
 localparam logic [31:0] RULE_MSE_DIV = 32'h0001_0000;
 
@@ -282,7 +285,7 @@ task automatic test_mse_rule(string name);
   logic [31:0] status;
   int track_visit, track_beats;
   test_begin({name, ".trace"});
-  max_cycles = 6 * STARTUP_BEATS;
+  max_cycles = 6 * STARTUP_BEATS + RULE_STARTUP_BOUND;
   training_line("mid", 400);
   training_short(PHASE_BEATS);
   mm_write(`SEC_REG_MSE_DIV, 32'h0);
@@ -306,11 +309,11 @@ task automatic test_mse_rule(string name);
   irq_clear_all();
 
   // Rule kept: both thresholds at reset
+  training_reset_values();
   mm_write(`SEC_REG_MSE_EQ, RULE_MSE_EQ);
   mm_write(`SEC_REG_MSE_DIV, RULE_MSE_DIV);
-  mm_write(`SEC_REG_DIV_COUNT, `SEC_DIV_COUNT_RESET);
   training_start();
-  wait_state(`SEC_ST_TRACK, STARTUP_BEATS);
+  wait_state(`SEC_ST_TRACK, RULE_STARTUP_BOUND);
   wait_beats(3000);
   if (train_state !== `SEC_ST_TRACK)
     fail($sformatf("left TRACK with the rule kept (%s)", state_name(train_state)));
