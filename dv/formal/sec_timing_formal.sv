@@ -1,4 +1,4 @@
-// Formal harness for the timing loop: the integrator saturates to its exact value, the lock average never wraps,
+// Formal harness for the timing loop: the integrator saturates to its exact value on every taken or acquired decision, the lock average never wraps,
 // and lock never comes before the loop has settled
 `include "sec_defs.vh"
 
@@ -16,7 +16,7 @@ module sec_timing_formal (
   sec_timing #(.THP(0)) dut (.clk(clk));
 
   wire saturates;
-  wire step = dut.run && dut.take;
+  wire step = dut.run && (dut.take || dut.acquire);
 
   sec_saturation_check #(
       .A_W(INT_W),
