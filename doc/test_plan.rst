@@ -508,7 +508,8 @@ Top-level tests
      - in place
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
-       ``DIV_COUNT`` decisions of TRACK, and with the rule kept TRACK holds
+       ``DIV_COUNT`` decisions of TRACK, and with the rule kept at the reset
+       thresholds a start-up at reset stays in TRACK below ``MSE_DIV_THRESH``
      - in place
    * - top_cadence_irq
      - a sample beat without its symbol beat sets ``CADENCE_ERR`` and

@@ -305,7 +305,7 @@ specification.
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
-| Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, 18 to 57 symbol errors per 32,768 decisions from the noise | `make test` (`top_track_drift_long`) |
+| Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, 0 to 32 symbol errors per pair in each interval of 8,192 decisions from the noise (bound 1 % per pair) | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,165 of 1,165 lines, 646 of 648 branches | `make COVERAGE=1 test`, `make coverage` |
@@ -316,7 +316,7 @@ specification.
 | Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after the +20 step the phase stays at 18 to 21 codes with 4,750 of 8,192 decisions wrong and lock never returns, and the MSE count does not end TRACK within the 12,400 beats before the -20 step, which brings the phase back to 0 (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
-| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.042 to 0.055 after the retrain and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
+| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.039 to 0.051 after the retrain (bound 0.297, the reset `MSE_DIV_THRESH`) and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 2,288 beats after the offset and never 1 again in TRACK, TRACK left 6,728 beats after it (MSE count) and TRACK again 27,358 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
 | THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, divergence registers and `LOCK_MSE` at reset, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192), no `DIVERGE`, still in TRACK after 65,536 beats, trace exact against the model; `STATUS.LOCK` read low 5 times on the way and MSE 0.222 to 0.239 level squared at the end, against the `LOCK_MSE` and `MSE_DIV_THRESH` resets of 0.297 | `make test` (`top_thp_track_long_400`) |
@@ -348,7 +348,7 @@ specification.
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | Whole block, THP build, place-and-route sizes, worst setup slack | +295.1 ps, 1,086,595 cells, 135,666.5 um2 (modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 7 min and 4.7 GB with four test builds beside it | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +336.0 ps, 667,637 cells, 85,143.2 um2 (slicer decision history to the DFE tap 1 lane's `z1_reg`), 1 h 44 min and 3.1 GB with layouts and tests beside it, from the RTL before the THP build's FEXT rebuild was wired | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +371.9 ps, 683,198 cells, 87,025.0 um2 (the FFE update sign register to an FFE tap's `live_reg`), 36 min and 3.3 GB with four test builds beside it, on the RTL before the first-precursor drift, the settling wait's acquisition and the closed-eye run were added | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
