@@ -65,6 +65,17 @@ function automatic bit chance(int per_million);
   return ($urandom % 1000000) < per_million;
 endfunction
 
+// The drift and lock toggles draw from a generator of their own, so that
+// they leave every other draw of a seed where it was
+int unsigned side_state;
+
+function automatic bit side_chance(int per_million);
+  side_state ^= side_state << 13;
+  side_state ^= side_state >> 17;
+  side_state ^= side_state << 5;
+  return (side_state % 1000000) < per_million;
+endfunction
+
 function automatic int odd_level();
   return 2 * pick(0, 15) - 15;
 endfunction
@@ -167,6 +178,7 @@ task automatic stim_start();
   nxt_started = 0;
   nxt_hold_drift = 0;
   nxt_lock = 0;
+  side_state = 32'h9E37_79B9 ^ 32'(seed);
   nxt_holdoff = 16'd24;
   nxt_swap = 0;
   nxt_drain = 0;
@@ -309,8 +321,8 @@ task automatic controls_cycle();
   if (chance(500)) nxt_hold_en = !nxt_hold_en;
   if (chance(500)) nxt_hold_source = !nxt_hold_source;
   if (chance(300)) nxt_started = !nxt_started;
-  if (chance(4000)) nxt_hold_drift = !nxt_hold_drift;
-  if (chance(3000)) nxt_lock = !nxt_lock;
+  if (side_chance(20000)) nxt_hold_drift = !nxt_hold_drift;
+  if (side_chance(15000)) nxt_lock = !nxt_lock;
   if (chance(300)) nxt_holdoff = 16'(chance(100000) ? pick(49, 300) : pick(0, 48));
   // Twice the old rate of writes, as the table has twice the words
   if (chance(1400)) begin
@@ -340,7 +352,8 @@ endtask
 // Before a cut that a reset follows, every class adapts in TRACK, so
 // that updates are still in flight when the reset comes. Open-loop runs
 // also hold the first precursor there as a slave, so every seed has a hold,
-// keeping the live value once the loop has locked.
+// keeping the live value once the loop has settled, with the drift and the
+// lock still toggling.
 task automatic ending_cycle();
   nxt_init_start = 0;
   if (!closed_loop) begin
@@ -348,6 +361,8 @@ task automatic ending_cycle();
     nxt_hold_en = 1'b1;
     nxt_hold_source = 1'b1;
     nxt_started = 1'b1;
+    if (side_chance(20000)) nxt_hold_drift = !nxt_hold_drift;
+    if (side_chance(15000)) nxt_lock = !nxt_lock;
   end
   if (nxt_state != `SEC_ST_TRACK) begin
     enter(`SEC_ST_TRACK, 1000);

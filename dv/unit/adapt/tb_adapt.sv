@@ -525,8 +525,9 @@ module tb_adapt #(
         "updates: echo %0d NEXT %0d FEXT %0d FFE %0d DFE %0d; sources: residual %0d filtered %0d plain %0d",
         n_echo_writes, n_next_writes, n_fext_writes, n_ffe_updates, n_dfe_updates,
         n_source_residual, n_source_filtered, n_source_plain);
-    $display("saturated writes: cancel %0d FEXT %0d; INIT writes %0d, pulses %0d; hold cycles %0d",
-             n_sat_cancel, n_sat_fext, n_init_writes, n_init_pulses, n_holds);
+    $display(
+        "saturated writes: cancel %0d FEXT %0d; INIT writes %0d, pulses %0d; hold cycles %0d, of the live value %0d, drifting %0d",
+        n_sat_cancel, n_sat_fext, n_init_writes, n_init_pulses, n_holds, n_keeps, n_drifts);
     $display("frozen decisions: clip %0d freeze %0d swap %0d drain %0d; diag drops %0d",
              n_frozen_clip, n_frozen_freeze, n_frozen_swap, n_frozen_drain, n_diag_dropped);
     $display("reset cycles with a landing %0d", n_reset_landings);
