@@ -450,9 +450,15 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - Two linked ports from reset values with only role and rate written reach
   TRACK and match the model on the short and mid cables at both rates and on
   the long cable at 200 MBd, in both builds. On the long cable at 400 MBd
-  the master's start-up ends with its equalizers settled on wrong decisions,
-  as in the model's own start-up there, so most decisions are wrong in TRACK
-  (`top_link_long_400`, `top_link_thp_long_400`). The full-size
+  the slave's settling wait acquires on its open eyes, and with no offset
+  its phase moves 50 codes (52 in the THP build) through EQUALIZE. The slave
+  passes its check (MSE 0.15 to 0.21 level squared), but its transmit clock
+  moves with it and the master's FFE does not follow (MSE 4.7 to 5.6
+  against 0.75), so the master fails EQUALIZE, the testbench's PCS takes
+  the slave along, and most decisions of both ports are wrong
+  (`top_link_long_400`, `top_link_thp_long_400`). Before the acquisition
+  the slave's phase did not move there and the slave failed its check. The
+  full-size
   `top_link_mid_400_full` reaches TRACK on both ports at beat 246,281 with
   the slave locked 158 beats in, 0 of 8,192 master and 1 of 8,192 slave
   decisions wrong in the last 2,048 beats, both traces exact against the
