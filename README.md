@@ -463,8 +463,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the slave locked 158 beats in, 0 of 8,192 master and 1 of 8,192 slave
   decisions wrong in the last 2,048 beats, both traces exact against the
   model.
-- With the reset `FFE_HOLD` a slave keeps its phase still in EQUALIZE
-  until the eye has been open for 4,096 decisions in a row, and its first
+- With the reset `FFE_HOLD` a slave holds back its proportional step in
+  EQUALIZE until the eye has been open for 4,096 decisions in a row (its
+  integral term already follows a frequency offset), and its first
   precursor is held from the first decision the loop takes. Starts 33 codes
   earlier than usual now train clean in both builds (`top_link_early`,
   `top_link_thp_early`, `top_link_early_200`), and so do the linked THP
