@@ -481,8 +481,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `timing_settle_200`).
   Tests that program `FFE_HOLD.VALUE`, such as the loaded-set tracking
   tests, do not wait.
-- With the settling rule the start-phase sweep (`make link-sweep`) has been
-  run on the mid cable at 400 MBd only, for 14 of its 16 offsets in each
+- Before the settling wait's acquisition, the start-phase sweep (`make
+  link-sweep`) was run on the mid cable at 400 MBd only, for 14 of its 16 offsets in each
   build (not 56 codes early, nor 0 in the DFE build or 56 codes late in the
   THP build), and not at 200 MBd. Both traces of every case checked match
   the model, and the model checks of the cases 40 codes either way and 56
@@ -495,15 +495,16 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   early and 136 at 48. Late starts hurt the slave: at 40 codes late in the
   DFE build it loses lock 454 beats into TRACK, at 48 and 56 codes late it
   never locks (385 to 494 and 810 to 1,023 wrong per pair), and the THP slave gets up to 26 wrong per pair at 40
-  codes late and 46 to 101 at 48. Half a symbol late (`top_link_late`,
-  `top_link_thp_late`, run with a 400,000-beat limit) both ports pass
-  EQUALIZE and enter TRACK together without a restart. The DFE build's
-  slave never locks in the 8,298 TRACK cycles run (sampling at 58 codes,
-  its phase moved 6 codes) and 369 to 658 of 2,048 of its decisions per
-  pair are wrong. The THP build's slave locks 158 beats into TRACK, but 34
-  and 33 of 2,048 decisions on two pairs are wrong, above the 1 % bound.
-  These two runs predate the testbench's PCS model, which now takes the
-  partner along on `retrain_req`, and have not been rerun since.
+  codes late and 46 to 101 at 48. The sweep has not been run since the
+  acquisition. Half a symbol late (`top_link_late`, `top_link_thp_late`,
+  run with a 400,000-beat limit) the acquisition now takes the open PAM2
+  eyes at that phase, whose detector average does not point to the best
+  phase, and the slave's phase runs away in EQUALIZE (385 codes by cycle
+  237,528 in the DFE build and 221,511 in the THP build), where the
+  testbench's phase guard stops the run. Before the acquisition both ports
+  entered TRACK there, and the DFE slave never locked (sampling at 58
+  codes, 369 to 658 of 2,048 decisions per pair wrong) while the THP slave
+  had 34 and 33 of 2,048 wrong on two pairs.
 - `FFE_HOLD.DRIFT` (reset 0) lets the held first precursor step toward
   `FFE_HOLD.RATIO` (reset -16/128) times the main tap while the loop is
   locked, and the loop follows it to the cable's best phase. With it set, a
@@ -513,7 +514,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   cannot follow (MSE 2.4 to 2.9 level squared in the DFE build, 1.5 to 1.9
   in the THP build, against 0.75), so the master fails its EQUALIZE check
   and the link does not reach TRACK within 400,000 beats
-  (`top_link_late_drift`, `top_link_thp_late_drift`). DRIFT therefore
+  (`top_link_late_drift`, `top_link_thp_late_drift`, measured before the
+  settling wait's acquisition, which now makes both runs fail earlier as
+  `top_link_late` does). DRIFT therefore
   resets to 0. The ratio costs about 3 dB on the short cable in the float
   model. A late start needs the move to finish while the partner is still
   equalizing, or a partner that re-equalizes after it.
