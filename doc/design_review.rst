@@ -493,7 +493,12 @@ yet, and the row stays open until that test passes.
        follows the master's clock from there, so the turns keep their order
        and no frequency is held across a silent turn. At 100 ppm the MSE near
        the end of EQUALIZE is 0.066 to 0.095 (master) and 0.064 to 0.090
-       (slave) level squared. Reset values unchanged.
+       (slave) level squared. Reset values unchanged. The acquisition has a
+       cost that is still open: where the open eyes' average does not point
+       to the best phase it moves the phase with no offset at all, by 50
+       codes through EQUALIZE on the long cable at 400 MBd, which the
+       master's FFE does not follow, and by 385 codes and more from a start
+       half a symbol late (known issues).
      - ``top_link_ppm``, ``top_link_ppm_m100``, ``top_link_ppm_200``,
        ``top_link_ppm_m100_200``, ``top_link_thp_ppm``,
        ``top_link_thp_ppm_m100``, ``top_link_thp_ppm_200``,
