@@ -528,14 +528,17 @@ yet, and the row stays open until that test passes.
        average, the frequency term and the MSE stayed well inside their
        limits.
      - medium
-     - In TRACK a closed eye counts against lock only from the third in a
-       row (``SEC_TIMING_CLOSED_RUN``). A single outlier closes exactly two.
-       In the spin runs every 2,500 ppm pass still holds a run of three, and
-       EQUALIZE and EXCHANGE are unchanged. The test now clears the sticky
-       ``IRQ_STATUS.LOCK_LOST`` between its intervals.
-     - ``top_track_drift_long``, ``timing_outlier_400``,
-       ``timing_outlier_200``, ``timing_spin_2500_400``,
-       ``timing_spin_2500_200``, ``top_track_fast_2500_400``, mutant m098
+     - Not fixed. Counting a closed eye in TRACK only from the third in a
+       row was tried. A single outlier closes exactly two, and the unit's
+       spin runs still met a run of three in every pass, but at the top a
+       slave from a loaded set whose far end turned to 2,500 or 5,000 ppm
+       at 200 MBd then read ``STATUS.LOCK`` 5,249 beats in, with every
+       pair's MSE at 0.32 to 0.36 level squared, under the DFE build's
+       ``LOCK_MSE``. A false lock on a lost line is worse than a false loss
+       on a healthy one, so the rule was taken back. The test clears the
+       sticky ``IRQ_STATUS.LOCK_LOST`` between its intervals.
+     - failing (known issue): ``top_track_drift_long``; the tried rule
+       failed ``top_track_fast_2500_200`` and ``top_track_fast_5000_200``
    * - 43
      - A slave that starts half a symbol late on the mid cable at 400 MBd
        passes EQUALIZE, but the first precursor hold pins the FFE to the

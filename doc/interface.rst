@@ -1822,9 +1822,8 @@ pair would close it. TRACK judges every decision.
 The loop also keeps the open count E, the decisions in a row whose eye was
 open. At the end of U, if run(U) holds, decision n sets E to
 ``min(E + 1, SEC_TIMING_LOCK_WAIT)`` (4096) if its eye is open and to 0 if
-it is closed, in every state. In TRACK a closed eye counts as closed only
-at the end of a run (see `Lock detector`_). In EQUALIZE, while
-``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
+it is closed, in every state. In EQUALIZE, while ``FFE_HOLD.ENABLE`` and
+``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
 only if settled(U) holds (see `Which classes run`_) or E reads 4096 in U.
 Until then the decision is judged and acquired but not taken. It updates
 S, C and E as a taken one would (see `Lock detector`_), and I, T and P as
@@ -1939,19 +1938,11 @@ where F is ``SEC_TIMING_LOCK_FREQ`` (8192). Q(t) holds if ``MSE_p`` is below
 cycle t, and holds with no pair set. ``MSE_p`` is the value the register
 reads in cycle t, ``min(M_p >>> 8, 2^24 - 1)`` with M_p as it stands in t
 (see `Monitors`_). At the end of U, if run(U)
-holds, decision n updates S, C and K, with A, X and K as they stand in U::
+holds, decision n updates S and C, with A and X as they stand in U::
 
     S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if judged    (leak 10)
     C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if judged, eye open and -X < A < X
     C <- 0                                 otherwise            (wait 4096)
-    K <- min(K + 1, SEC_TIMING_CLOSED_RUN - 1)  if the eye is closed
-    K <- 0                                 otherwise            (run 3)
-
-K is the run of closed eyes before decision n, cleared like C when the loop
-stops. In TRACK the eye of decision n counts as open for C and E while K
-reads below ``SEC_TIMING_CLOSED_RUN - 1`` in U, so only the third closed
-eye in a row, and every one after it, counts as closed. In EQUALIZE and
-EXCHANGE every closed eye counts at once.
 
 In every cycle t with run(t) and not Q(t), C(t + 1) = 0 as well, whether or
 not a decision arrives, and this overrides the update above.
@@ -1965,11 +1956,10 @@ The eye of decision n is open as `Phase detector`_ gives, in both states:
 ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512)
 for every pair set in ``TIMING_CFG.PAIRS`` as read for decision n, and with
 no pair set the eye is open. In EQUALIZE a decision with a closed eye is not
-judged and moves nothing but C, E and K. In TRACK it is taken as usual and,
-once it counts as closed, clears C, so a locked loop whose third closed eye
-in a row reaches U shows lock low and ``lock_lost`` in cycle U + 2. Lock
-therefore needs the eye open on every selected pair for the whole wait,
-apart from runs of one or two closed eyes in TRACK.
+judged and moves nothing but C and E. In TRACK it is taken as usual and clears C, so
+a locked loop that meets a closed eye in U shows lock low and ``lock_lost``
+in cycle U + 2. Lock therefore needs the eye open on every selected pair for
+the whole wait.
 
 ``timing_lock`` carries lock and reads as ``STATUS.LOCK``. ``lock_lost`` is a
 one-cycle event, and ``IRQ_STATUS.LOCK_LOST`` reads 1 from the cycle after
@@ -2009,27 +1999,15 @@ one that slips keeps restarting the wait. A far end that moves faster than the l
 follow at all (several thousand ppm) spins the error so quickly that the
 average can stay inside the window with T small. The eye term refuses that
 loop, because the sampling instant then sweeps across the symbol, and every
-pass near the symbol edge leaves selected pairs two levels or more off their
-decisions for a run of closed eyes that restarts the wait. At 2,500 ppm the
-phase turns by a whole symbol in about 400 symbols, ten times within one
-wait. Such a line never
+pass near the symbol edge leaves a selected pair two levels or more off its
+decision and restarts the wait. At 2,500 ppm the phase turns by a whole
+symbol in about 400 symbols, ten times within one wait. Such a line never
 locks and is caught by the lock count of `Checks and events`_.
-
-The run length keeps the eye term from dropping lock on a healthy but noisy
-line. One decision past the gate on a selected pair closes two eyes in a
-row, its own and the next, because the eye looks at d(n) and d(n - 1), and
-on such a line these decisions come singly. A loop that sweeps the symbol
-meets runs of three or more near every symbol edge, but few long ones. At
-2,500 ppm every pass of the sweep holds at least one run of three, while
-runs of four miss some passes and runs of five miss about a third of them,
-so the run is three. At 5,000 ppm a pass of about 200 symbols now and then
-holds none, which still leaves each wait of 4096 decisions restarted many
-times over.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the end of every cycle t in which run(t) is false, I, T, S, C, E and K are
+At the end of every cycle t in which run(t) is false, I, T, S, C and E are
 cleared, and settled(t + 1) is false. If ``CTRL.MASTER`` is set in t, P is loaded with
 ``MASTER_CODE * 2^17``, so ``phase_code`` follows ``PHASE_CFG.MASTER_CODE``
 one cycle later. Otherwise P keeps its value, except in a cycle t whose
@@ -2053,7 +2031,7 @@ master, whose P follows ``PHASE_CFG.MASTER_CODE``, never moves. When the
 loop stops, lock falls in the next cycle without ``lock_lost``, and a
 decision that reaches U after that is not taken.
 
-``reset`` clears P, I, T, S, C, E, K, settled, lock, ``lock_lost`` and ``ovf_timing``, so
+``reset`` clears P, I, T, S, C, E, settled, lock, ``lock_lost`` and ``ovf_timing``, so
 ``phase_code`` reads 0 in the first cycle after ``reset``. The loop takes no
 decision whose ``m_decision`` beat came in or before a cycle with ``reset``
 high. The detector history is data and is not reset.

@@ -67,8 +67,6 @@ module sec_timing #(
   localparam COUNT_W = 13;
   localparam [COUNT_W-1:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
   localparam signed [ACC_W-1:0] FREQ_LIMIT = `SEC_TIMING_LOCK_FREQ;
-  localparam RUN_W = 4;
-  localparam [RUN_W-1:0] CLOSED_RUN = `SEC_TIMING_CLOSED_RUN;
   localparam signed [DIFF_W-1:0] LEVEL_BIAS = 15 * 256;
   localparam signed [DIFF_W-1:0] GATE = `SEC_TIMING_GATE;
   // Decision n is sliced on PAM2 or PAM16 by the state of T0(n + 8) + 10
@@ -238,21 +236,7 @@ module sec_timing #(
   wire gain_gear = (train_state == ST_EQUALIZE) && (train_gear < cfg_gain_gears);
   wire eye_counted = eye_open && !gain_gear;
   wire judge = loop_valid_reg && run && (eye_counted || train_state == ST_TRACK);
-  wire shut = loop_valid_reg && run && !eye_counted;
-
-  // Closed eyes in a row before this one. A noisy line in TRACK puts an
-  // occasional decision past the gate, which shuts the eye of that decision
-  // and the next, so there a closed eye counts only from the CLOSED_RUN-th
-  // in a row. A loop that sweeps the symbol still meets such runs every pass.
-  reg [RUN_W-1:0] shut_run_reg;
-  wire run_long = (shut_run_reg == CLOSED_RUN - 1'b1);
-  wire closed = shut && (train_state != ST_TRACK || run_long);
-
-  always @(posedge clk) begin
-    if (reset || !run) shut_run_reg <= {RUN_W{1'b0}};
-    else if (loop_valid_reg && eye_counted) shut_run_reg <= {RUN_W{1'b0}};
-    else if (shut && !run_long) shut_run_reg <= shut_run_reg + 1'b1;
-  end
+  wire closed = loop_valid_reg && run && !eye_counted;
 
   // Open eyes in a row. While the first precursor hold waits to take its
   // live value, EQUALIZE takes no proportional step until LOCK_WAIT of them
@@ -272,7 +256,7 @@ module sec_timing #(
 
   always @(posedge clk) begin
     if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
-    else if (closed) open_count_reg <= {COUNT_W{1'b0}};
+    else if (loop_valid_reg && !eye_counted) open_count_reg <= {COUNT_W{1'b0}};
     else if (loop_valid_reg && !open_full) open_count_reg <= open_count_reg + 1'b1;
   end
 

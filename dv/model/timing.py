@@ -14,7 +14,6 @@ LOCK_WAIT = sec("TIMING_LOCK_WAIT")
 SOFT_ONE = 1 << sec("SOFT_FRAC")
 GATE = sec("TIMING_GATE")
 FREQ_LIMIT = sec("TIMING_LOCK_FREQ")
-CLOSED_RUN = sec("TIMING_CLOSED_RUN")
 
 
 def scaled(value, shift):
@@ -69,7 +68,6 @@ class TimingLoop:
         self.count = 0
         self.lock = False
         self.open_count = 0
-        self.shut_run = 0
         self.settled = False
 
     @property
@@ -81,9 +79,7 @@ class TimingLoop:
         """Returns (lock_lost in the next cycle, integrator saturated).
 
         present says a decision reached the filter in this cycle; z is None for one
-        the loop does not judge, which clears the count all the same. A judged
-        decision with a closed eye (TRACK) clears it only when it ends a run of
-        CLOSED_RUN closed eyes in a row, and counts as open before that. With equalize
+        the loop does not judge, which clears the count all the same. With equalize
         (the state EQUALIZE while the first precursor hold waits for its live value)
         a judged decision moves the phase only once the loop has settled, or with
         LOCK_WAIT open eyes in a row before it, but S and C see it either way.
@@ -111,11 +107,9 @@ class TimingLoop:
             self.integrator = min(max(total, INT_MIN), INT_MAX)
             saturated = self.integrator != total
             self.accumulator = accumulator
-        shut = running and present and not open_eye
-        counted_open = open_eye or (z is not None and self.shut_run < CLOSED_RUN - 1)
         if running and z is not None:
             self.average += z - (self.average >> LOCK_LEAK)
-            self.count = min(self.count + 1, LOCK_WAIT) if inside and counted_open else 0
+            self.count = min(self.count + 1, LOCK_WAIT) if inside and open_eye else 0
         elif running and present:
             self.count = 0
         elif not running:
@@ -127,10 +121,9 @@ class TimingLoop:
         if running and not quiet:
             self.count = 0
         if not running:
-            self.open_count = self.shut_run = 0
+            self.open_count = 0
         elif present:
-            self.open_count = min(self.open_count + 1, LOCK_WAIT) if counted_open else 0
-            self.shut_run = min(self.shut_run + 1, CLOSED_RUN - 1) if shut else 0
+            self.open_count = min(self.open_count + 1, LOCK_WAIT) if open_eye else 0
         self.settled = running and (self.settled or take or full)
         self.lock = lock
         return lost, saturated

@@ -17,7 +17,6 @@ module sec_timing_chk #(
     input logic                                 take,
     input logic                                 acquire,
     input logic                                 closed,
-    input logic                                 shut,
     input logic                                 restart_shift,
     input logic                                 mse_small,
     input logic                                 timing_settled,
@@ -106,32 +105,6 @@ module sec_timing_chk #(
 
   a_count_mse :
   assert property (@(posedge clk) disable iff (reset) run && !mse_small |=> count == '0);
-
-  // A closed eye counts at once outside TRACK, and in TRACK only once it
-  // ends a run of CLOSED_RUN closed eyes. Before that it counts as open.
-  localparam logic [4:0] RUN_LAST = 5'(`SEC_TIMING_CLOSED_RUN - 1);
-  logic [4:0] shut_seen;
-
-  always_ff @(posedge clk) begin
-    if (reset || !run) shut_seen <= '0;
-    else if (shut) shut_seen <= (shut_seen == 5'd31) ? shut_seen : shut_seen + 5'd1;
-    else if (judge) shut_seen <= '0;
-  end
-
-  a_closed_shut :
-  assert property (@(posedge clk) disable iff (reset) closed |-> shut);
-
-  a_closed_outside_track :
-  assert property (@(posedge clk) disable iff (reset)
-      reset_seen && shut && train_state != `SEC_ST_TRACK |-> closed);
-
-  a_closed_track_run :
-  assert property (@(posedge clk) disable iff (reset)
-      reset_seen && shut && train_state == `SEC_ST_TRACK |-> closed == (shut_seen >= RUN_LAST));
-
-  a_short_run_counts :
-  assert property (@(posedge clk) disable iff (reset)
-      shut && !closed && in_window && mse_small && count != LOCK_WAIT |=> count == $past(count) + 13'd1);
 
   // Settling: the phase waits for a full run of open eyes, and the first
   // precursor hold starts with the first beat that may move it
@@ -274,7 +247,6 @@ bind sec_timing sec_timing_chk #(
     .take(take),
     .acquire(acquire),
     .closed(closed),
-    .shut(shut),
     .restart_shift(restart_shift),
     .mse_small(mse_small),
     .timing_settled(timing_settled),

@@ -5,7 +5,7 @@ tb_timing to replay. timing_check.py judges the trace against the reference."""
 import argparse
 import random
 
-from timing_ref import CLOSED_RUN, EQUALIZE, GATE, PAIRS, TRACK, WAIT as LOCK_WAIT, level_width, sec
+from timing_ref import EQUALIZE, GATE, PAIRS, TRACK, WAIT as LOCK_WAIT, level_width, sec
 
 IDLE = sec("ST_IDLE")
 INIT = sec("ST_INIT")
@@ -416,46 +416,11 @@ def case_gain(bench, rng, cycles):
                   gain=rng.randrange(8))
 
 
-def case_outlier(bench, rng, cycles):
-    """A locked loop in TRACK that meets runs of closed eyes. A decision far
-    from its level on one pair shuts its own eye and the next, so a burst of k
-    such decisions makes a run of k + 1. Short runs must leave the lock and
-    its wait alone, and a run of CLOSED_RUN must restart the wait, so the
-    bursts range from one decision to a few past the run length."""
-    per_beat = 2 if bench.rate else 1
-    burst = [0]
-
-    def outlier_decision():
-        beats = bench.channel_decision()
-        if burst[0] > 0:
-            burst[0] -= 1
-            p = rng.randrange(PAIRS)
-            index, soft, w = beats[p]
-            soft += rng.choice([-1, 1]) * (GATE + 64 + rng.randrange(GATE))
-            beats[p] = (index, max(-SOFT_MAX - 1, min(SOFT_MAX, soft)), w)
-        return beats
-
-    bench.do_reset()
-    bench.source = outlier_decision
-    bench.noise = 0.05
-    bench.set_bias(0)
-    bench.run(200, state=IDLE, kp=20, ki=31, window=256)
-    bench.run((LOCK_WAIT + 500) * per_beat, state=TRACK, master=0, pairs=0xF)
-    while len(bench.lines) < cycles:
-        length = rng.choice([1, 1, 2, rng.randint(1, CLOSED_RUN - 2), CLOSED_RUN - 2,
-                             CLOSED_RUN - 1, rng.randint(CLOSED_RUN, CLOSED_RUN + 4)])
-        burst[0] = length
-        bench.run((length + 1) * per_beat)
-        gap = LOCK_WAIT + 300 if length + 1 >= CLOSED_RUN else rng.randint(20, 800)
-        bench.run(gap * per_beat)
-
-
 WAIT_BEATS = LOCK_WAIT
 
 
 CASES = {"unit": case_unit, "gain": case_gain, "lock": case_lock, "sat": case_sat, "modes": case_modes,
-         "integral": case_integral, "restart": case_restart, "mse": case_mse,
-         "outlier": case_outlier}
+         "integral": case_integral, "restart": case_restart, "mse": case_mse}
 
 
 def main():

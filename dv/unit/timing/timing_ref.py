@@ -19,7 +19,6 @@ LEAK = sec("TIMING_LOCK_LEAK")
 WAIT = sec("TIMING_LOCK_WAIT")
 GATE = sec("TIMING_GATE")
 FREQ_LIMIT = sec("TIMING_LOCK_FREQ")
-CLOSED_RUN = sec("TIMING_CLOSED_RUN")
 UPDATE = sec("TIMING_UPDATE")
 PAIRS_READ = sec("TIMING_PAIRS_READ")
 LAT = sec("LAT_CYCLES")
@@ -115,7 +114,7 @@ class TimingRef:
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
                       "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0,
                       "mse_held": 0, "mse_restart": 0, "half_move": 0, "gain_closed": 0,
-                      "shut_locked": 0, "acquired": 0}
+                      "acquired": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -126,7 +125,6 @@ class TimingRef:
         self.lost = 0
         self.ovf = 0
         self.open_count = 0
-        self.shut_run = 0
         self.settled = 0
 
     def outputs(self):
@@ -196,12 +194,8 @@ class TimingRef:
         # In EQUALIZE a decision sliced on PAM16, before the state came, is closed,
         # and so is every decision in the gain gears
         gain_gear = inputs.state == EQUALIZE and inputs.gear < inputs.gain_gears
-        shut = run and bool(arriving) and (not arriving[0]["open"] or (
+        closed = run and bool(arriving) and (not arriving[0]["open"] or (
             inputs.state == EQUALIZE and sliced != EQUALIZE) or gain_gear)
-        # In TRACK a closed eye counts only once it ends a run of CLOSED_RUN
-        run_long = self.shut_run == CLOSED_RUN - 1
-        closed = shut and (inputs.state != TRACK or run_long)
-        self.stats["shut_locked"] += int(shut and not closed and self.lock)
         gated = inputs.state == EQUALIZE and closed
         judge = run and bool(arriving) and not gated
         # In EQUALIZE a live hold keeps the phase for WAIT open eyes in a row, but not S and C
@@ -228,9 +222,9 @@ class TimingRef:
 
         phase = self.phase
         integrator, term, average, count, ovf = self.integrator, self.term, self.average, self.count, 0
-        open_count, shut_run = self.open_count, self.shut_run
+        open_count = self.open_count
         if not run:
-            integrator = term = average = count = open_count = shut_run = 0
+            integrator = term = average = count = open_count = 0
         elif judge:
             beat = arriving[0]
             if beat["z"] is None:
@@ -257,7 +251,6 @@ class TimingRef:
             count = 0
         if run and arriving:
             open_count = 0 if closed else min(self.open_count + 1, WAIT)
-            shut_run = min(self.shut_run + 1, CLOSED_RUN - 1) if shut else 0
         settled = int(run and (self.settled or take or full))
         self.stats["settled"] += int(settled and not self.settled)
         if not inputs.master and inputs.state in (INIT, IDLE) and state_before == EQUALIZE:
@@ -274,6 +267,6 @@ class TimingRef:
         self.phase, self.integrator, self.term = phase, integrator, term
         self.average, self.count, self.ovf = average, count, ovf
         self.lock, self.lost = lock_next, lost_next
-        self.open_count, self.shut_run, self.settled = open_count, shut_run, settled
+        self.open_count, self.settled = open_count, settled
         self.cycle += 1
         return out
