@@ -537,8 +537,10 @@ yet, and the row stays open until that test passes.
        ``LOCK_MSE``. A false lock on a lost line is worse than a false loss
        on a healthy one, so the rule was taken back. The test clears the
        sticky ``IRQ_STATUS.LOCK_LOST`` between its intervals.
-     - failing (known issue): ``top_track_drift_long``; the tried rule
-       failed ``top_track_fast_2500_200`` and ``top_track_fast_5000_200``
+     - ``top_track_drift_long`` passes on the present RTL only because the
+       settling wait's acquisition moved the noise off the locked stretch
+       (known issue); the tried rule failed ``top_track_fast_2500_200`` and
+       ``top_track_fast_5000_200``
    * - 43
      - A slave that starts half a symbol late on the mid cable at 400 MBd
        passes EQUALIZE, but the first precursor hold pins the FFE to the

@@ -303,7 +303,7 @@ specification.
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
-| Long run at 100 ppm with raised noise and a changing offset | lock held, the FFE peak on its main tap and the first precursor at `FFE_HOLD` through the four +100 ppm intervals of 8,192 beats, the sampling position inside a 4-code range throughout, at most 1 % symbol errors per pair in each interval; `STATUS.LOCK` falls once, 444 beats after the offset turns to -50 ppm, on one decision outside the detector gate (fails, known issue) | `make test` (`top_track_drift_long`) |
+| Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, at most 32 symbol errors per pair in each interval of 8,192 decisions from the noise (bound 1 % per pair) | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,165 of 1,165 lines, 646 of 648 branches | `make COVERAGE=1 test`, `make coverage` |
@@ -589,15 +589,17 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   400 MBd) and the long noisy drift run
   (`top_track_drift_long`) are exercised at the top level in the DFE build
   alone.
-- The long noisy drift run (`top_track_drift_long`) loses lock once, about
-  444 beats after its offset turns to -50 ppm. A single decision on the
-  noisy line falls outside the detector's gate of two levels, and that
-  closed eye restarts the lock wait in TRACK, so `STATUS.LOCK` falls on a
-  healthy line while the detector average, the frequency term and the MSE
-  stay inside their limits. Counting a closed eye in TRACK only from the
-  third in a row passes this run, but then a slave whose far end turns to
-  2,500 or 5,000 ppm at 200 MBd claims lock with every pair's MSE at 0.32
-  to 0.36 level squared (`top_track_fast_2500_200`,
+- A single decision that falls outside the detector's gate of two levels
+  closes the eye for two decisions, and in TRACK that restarts the lock
+  wait, so `STATUS.LOCK` can fall on a healthy noisy line. The long noisy
+  drift run (`top_track_drift_long`) lost lock that way once, 444 beats
+  after its offset turned to -50 ppm, about once in 65,000 locked beats at
+  its noise. It passes on the present RTL, where the settling wait's
+  acquisition shifts the timeline so that no outlier lands in a locked
+  stretch, and the weakness itself remains. Counting a closed eye in TRACK
+  only from the third in a row removes it, but then a slave whose far end
+  turns to 2,500 or 5,000 ppm at 200 MBd claims lock with every pair's MSE
+  at 0.32 to 0.36 level squared (`top_track_fast_2500_200`,
   `top_track_fast_5000_200`), so that rule is not in the RTL.
 - In the THP build's full-size start-up on the long cable at 400 MBd the
   PAM2 eye now opens, but the model's TRACK MSE sits above the THP reset
