@@ -537,9 +537,9 @@ yet, and the row stays open until that test passes.
        ``LOCK_MSE``. A false lock on a lost line is worse than a false loss
        on a healthy one, so the rule was taken back. The test clears the
        sticky ``IRQ_STATUS.LOCK_LOST`` between its intervals.
-     - ``top_track_drift_long`` passes on the present RTL only because the
-       settling wait's acquisition moved the noise off the locked stretch
-       (known issue); the tried rule failed ``top_track_fast_2500_200`` and
+     - ``top_track_drift_long`` passes on the present RTL, for a reason not
+       yet read, and the weakness stays a known issue; the tried rule failed
+       ``top_track_fast_2500_200`` and
        ``top_track_fast_5000_200``
    * - 43
      - A slave that starts half a symbol late on the mid cable at 400 MBd

@@ -594,9 +594,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   wait, so `STATUS.LOCK` can fall on a healthy noisy line. The long noisy
   drift run (`top_track_drift_long`) lost lock that way once, 444 beats
   after its offset turned to -50 ppm, about once in 65,000 locked beats at
-  its noise. It passes on the present RTL, where the settling wait's
-  acquisition shifts the timeline so that no outlier lands in a locked
-  stretch, and the weakness itself remains. Counting a closed eye in TRACK
+  its noise. It passes on the present RTL, with the settling wait's
+  acquisition in, and why no outlier now lands in a locked stretch has not
+  been read. The weakness itself remains. Counting a closed eye in TRACK
   only from the third in a row removes it, but then a slave whose far end
   turns to 2,500 or 5,000 ppm at 200 MBd claims lock with every pair's MSE
   at 0.32 to 0.36 level squared (`top_track_fast_2500_200`,
