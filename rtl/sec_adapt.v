@@ -52,6 +52,7 @@ module sec_adapt #(
     input wire [ `SEC_GEAR_W-1:0] train_gear,
     input wire [ `SEC_GEAR_W-1:0] cfg_gain_gears,
     input wire                    init_start,
+    input wire                    acq_retry,
 
     input wire                  ing_valid,
     input wire [`SEC_PAIRS-1:0] ing_clip,
@@ -465,6 +466,15 @@ module sec_adapt #(
     end
   end
 
+  // A slave's acquisition retry clears the receive equalizers at the end of
+  // the next cycle, as INIT does, and leaves the cancellers, FEXT and precoder.
+  reg retry_clear_reg;
+
+  always @(posedge clk) begin
+    if (reset) retry_clear_reg <= 1'b0;
+    else retry_clear_reg <= acq_retry;
+  end
+
   // Outputs
   // A write or update registered before reset still lands in the first reset
   // cycle, as the coefficient storage is data and its enables come straight
@@ -480,8 +490,8 @@ module sec_adapt #(
   assign next_grp_wr_index = echo_grp_wr_index;
   assign fext_grp_index    = fext_index;
   assign rgr_group         = cancel_index;
-  assign ffe_init          = init_pulse;
-  assign dfe_init          = init_pulse;
+  assign ffe_init          = init_pulse || retry_clear_reg;
+  assign dfe_init          = init_pulse || retry_clear_reg;
   assign thp_init          = (THP != 0) && init_pulse;
   assign ovf_cancel        = ovf_cancel_reg;
   assign ovf_fext          = ovf_fext_reg;

@@ -36,6 +36,7 @@ module sec_csr_regs #(
     input wire [ `SEC_PHASE_W-1:0] phase_now,
     input wire [`SEC_PAIRS*16-1:0] snr,
     input wire [`SEC_PAIRS*24-1:0] mse,
+    input wire [`SEC_ACQ_RETRIES_W-1:0] acq_retries,
 
     input wire                  swap_done,
     input wire                  ing_valid,
@@ -95,6 +96,7 @@ module sec_csr_regs #(
     output wire [                        15:0] cfg_lock_window,
     output wire [                        19:0] cfg_lock_limit,
     output wire [                        23:0] cfg_lock_mse,
+    output wire [        `SEC_ACQ_LIMIT_W-1:0] cfg_acq_limit,
     output wire [                         8:0] cfg_capture_first,
     output wire [                         8:0] cfg_capture_count,
     output wire [                         1:0] cfg_capture_pair,
@@ -317,9 +319,10 @@ module sec_csr_regs #(
 
   wire wr_is_exchange = ({6'd0, wr_index} == `SEC_REG_EXCHANGE_LEN);
   wire wr_is_link = ({6'd0, wr_index} == `SEC_REG_LINK);
+  wire wr_is_acq_try = ({6'd0, wr_index} == `SEC_REG_ACQ_TRY);
 
   assign wr_error = (wr_slot == NO_SLOT) && !wr_is_cmd && !wr_is_irq_status && !wr_is_count &&
-      !wr_is_exchange && !wr_is_link;
+      !wr_is_exchange && !wr_is_link && !wr_is_acq_try;
 
   // Read-write registers
   reg [31:0] rw_reg[0:SLOTS-1];
@@ -371,6 +374,20 @@ module sec_csr_regs #(
 
   assign cfg_exchange_len = exchange_len_reg;
   assign partner_armed = partner_reg;
+
+  // Acquisition deadline, held beside the slots because their index is full
+  localparam ACQ_W = `SEC_ACQ_LIMIT_W;
+  localparam [31:0] ACQ_TRY_RESET = `SEC_ACQ_TRY_RESET;
+
+  reg [ACQ_W-1:0] acq_limit_reg;
+
+  always @(posedge clk) begin
+    if (reset) acq_limit_reg <= ACQ_TRY_RESET[ACQ_W-1:0];
+    else if (wr_valid && wr_is_acq_try)
+      acq_limit_reg <= (acq_limit_reg & ~wr_lane_mask[ACQ_W-1:0]) | (wr_data[ACQ_W-1:0] & wr_lane_mask[ACQ_W-1:0]);
+  end
+
+  assign cfg_acq_limit = acq_limit_reg;
 
   // Event bits
   wire [IRQ_W-1:0] events;
@@ -472,6 +489,10 @@ module sec_csr_regs #(
       `SEC_REG_PHASE:        rd_data = {{(32 - `SEC_PHASE_W) {1'b0}}, phase_now};
       `SEC_REG_EXCHANGE_LEN: rd_data = {12'd0, exchange_len_reg};
       `SEC_REG_LINK:         rd_data = {31'd0, partner_reg};
+      `SEC_REG_ACQ_TRY: begin
+        rd_data = {{(32 - ACQ_W) {1'b0}}, acq_limit_reg};
+        rd_data[`SEC_ACQ_RETRIES_LSB+:`SEC_ACQ_RETRIES_W] = acq_retries;
+      end
       default: begin
         if (rd_slot != NO_SLOT) rd_data = rw_reg[rd_slot];
         else if (rd_index[7:2] == ADDR_COUNT0[7:2]) rd_data = {16'd0, count_reg[rd_index[1:0]]};

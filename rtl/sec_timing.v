@@ -10,8 +10,11 @@
 // inside LOCK_CFG.WINDOW, with the eye open, for the whole wait and an
 // integral term below the frequency limit, so a loop whose phase keeps
 // turning cannot claim it. Lock also needs every selected pair's MSE below
-// LOCK_MSE, and a slave whose EQUALIZE ends in a restart moves its phase by
-// half a symbol.
+// LOCK_MSE. A slave retries its acquisition in EQUALIZE, half a symbol away
+// and with its receive equalizers cleared, when the proportional path has
+// moved the phase half a symbol or the attempt runs past ACQ_TRY.LIMIT
+// without settling, and a slave whose EQUALIZE ends in a restart, or whose
+// TRACK ends by the lock count, moves its phase by half a symbol.
 
 `include "sec_defs.vh"
 
@@ -33,6 +36,9 @@ module sec_timing #(
     input wire [          `SEC_GEAR_W-1:0] train_gear,
     input wire [          `SEC_GEAR_W-1:0] cfg_gain_gears,
     input wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
+    input wire [     `SEC_ACQ_LIMIT_W-1:0] cfg_acq_limit,
+    input wire                             acq_retry,
+    input wire                             lock_restart,
 
     input wire [`SEC_PAIRS*((THP != 0) ? `SEC_UNFOLD_W : `SEC_LEVEL_W)-1:0] dec_level,
     input wire                                                              slc_valid,
@@ -42,7 +48,9 @@ module sec_timing #(
     output wire                    timing_lock,
     output wire                    lock_lost,
     output wire                    timing_settled,
-    output wire                    ovf_timing
+    output wire                    ovf_timing,
+    output wire                    acq_retry_want,
+    output wire [`SEC_ACQ_RETRIES_W-1:0] acq_retries
 );
 
   localparam PAIRS = `SEC_PAIRS;
@@ -67,6 +75,8 @@ module sec_timing #(
   localparam COUNT_W = 13;
   localparam [COUNT_W-1:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
   localparam signed [ACC_W-1:0] FREQ_LIMIT = `SEC_TIMING_LOCK_FREQ;
+  localparam RUN_W = 4;
+  localparam [RUN_W-1:0] CLOSED_RUN = `SEC_TIMING_CLOSED_RUN;
   localparam signed [DIFF_W-1:0] LEVEL_BIAS = 15 * 256;
   localparam signed [DIFF_W-1:0] GATE = `SEC_TIMING_GATE;
   // Decision n is sliced on PAM2 or PAM16 by the state of T0(n + 8) + 10
@@ -79,6 +89,12 @@ module sec_timing #(
   localparam [`SEC_STATE_W-1:0] ST_INIT = `SEC_ST_INIT;
   // Half a symbol in the accumulator
   localparam [ACC_W-1:0] HALF_SYMBOL = {1'b1, {(ACC_W - 1) {1'b0}}};
+  localparam MOVE_W = ACC_W + 2;
+  localparam signed [MOVE_W-1:0] MOVE_MAX = {2'b01, {ACC_W{1'b0}}};
+  localparam signed [MOVE_W-1:0] MOVE_MIN = -MOVE_MAX;
+  localparam signed [MOVE_W-1:0] MOVE_HALF = {3'b001, {(ACC_W - 1) {1'b0}}};
+  localparam LIMIT_W = `SEC_ACQ_LIMIT_W;
+  localparam RETRIES_W = `SEC_ACQ_RETRIES_W;
 
   // round(value * 2^(GAIN - shift)) mod 2^ACC_W, rounding half up. The bit
   // just below the kept part is bit shift of the value doubled, which is zero
@@ -213,6 +229,11 @@ module sec_timing #(
   reg [INT_W-1:0] integrator_next;
   reg ovf_reg;
   reg ovf_next;
+  reg signed [MOVE_W-1:0] move_reg;
+  reg signed [MOVE_W-1:0] move_next;
+  reg [LIMIT_W-1:0] tries_reg;
+  reg [LIMIT_W-1:0] tries_next;
+  reg [RETRIES_W-1:0] retries_reg;
 
   // The state of the slicing cycle, U - 6. A decision sliced on PAM16 before
   // EQUALIZE sits within a level of its decision, so its eye would pass as
@@ -230,13 +251,31 @@ module sec_timing #(
   // A slave whose EQUALIZE ends in a restart, whether its check failed or its
   // eye never opened, tries again half a symbol away, because the worst start
   // phase would otherwise close the eye on every attempt.
-  wire restart_shift = equalize_hist_reg[0] && (train_state == ST_INIT || train_state == ST_IDLE);
+  // A TRACK ended by the lock count does the same, because a slave that
+  // locked on PAM2 at a phase too poor for PAM16 would otherwise come back
+  // to that phase on every retrain.
+  wire restart_shift = (equalize_hist_reg[0] || lock_restart) &&
+      (train_state == ST_INIT || train_state == ST_IDLE);
 
   wire eye_open = loop_open_reg && (train_state != ST_EQUALIZE || equalize_hist_reg[EQ_DELAY-1]);
   wire gain_gear = (train_state == ST_EQUALIZE) && (train_gear < cfg_gain_gears);
   wire eye_counted = eye_open && !gain_gear;
   wire judge = loop_valid_reg && run && (eye_counted || train_state == ST_TRACK);
-  wire closed = loop_valid_reg && run && !eye_counted;
+  wire shut = loop_valid_reg && run && !eye_counted;
+
+  // Closed eyes in a row before this one. A noisy line in TRACK puts an
+  // occasional decision past the gate, which shuts the eye of that decision
+  // and the next, so there a closed eye counts only from the CLOSED_RUN-th in
+  // a row. A loop that sweeps the symbol without such a run fails on its MSE.
+  reg [RUN_W-1:0] shut_run_reg;
+  wire run_long = (shut_run_reg == CLOSED_RUN - 1'b1);
+  wire closed = shut && (train_state != ST_TRACK || run_long);
+
+  always @(posedge clk) begin
+    if (reset || !run) shut_run_reg <= {RUN_W{1'b0}};
+    else if (loop_valid_reg && eye_counted) shut_run_reg <= {RUN_W{1'b0}};
+    else if (shut && !run_long) shut_run_reg <= shut_run_reg + 1'b1;
+  end
 
   // Open eyes in a row. While the first precursor hold waits to take its
   // live value, EQUALIZE takes no proportional step until LOCK_WAIT of them
@@ -255,8 +294,8 @@ module sec_timing #(
   wire acquire = judge && !take;
 
   always @(posedge clk) begin
-    if (reset || !run) open_count_reg <= {COUNT_W{1'b0}};
-    else if (loop_valid_reg && !eye_counted) open_count_reg <= {COUNT_W{1'b0}};
+    if (reset || !run || acq_retry) open_count_reg <= {COUNT_W{1'b0}};
+    else if (closed) open_count_reg <= {COUNT_W{1'b0}};
     else if (loop_valid_reg && !open_full) open_count_reg <= open_count_reg + 1'b1;
   end
 
@@ -282,8 +321,57 @@ module sec_timing #(
       ovf_next = integrator_over;
     end
     if (restart_shift) phase_next = phase_reg + HALF_SYMBOL;
+    if (acq_retry) begin
+      phase_next      = phase_reg - move_reg[ACC_W-1:0] + HALF_SYMBOL;
+      integral_next   = {ACC_W{1'b0}};
+      integrator_next = {INT_W{1'b0}};
+      ovf_next        = 1'b0;
+    end
     if (cfg_master) phase_next = {cfg_phase_master, {FRAC_W{1'b0}}};
   end
+
+  // Acquisition attempt
+  // The attempt keeps its decision count and the sum of its proportional
+  // steps. The integral term is left out of the move, because a clock offset
+  // turns the phase steadily and would otherwise retry every attempt.
+  wire attempt = run && (train_state == ST_EQUALIZE);
+  wire signed [ACC_W-1:0] prop_signed = prop_reg;
+  wire signed [MOVE_W-1:0] move_sum = move_reg + {{(MOVE_W - ACC_W) {prop_signed[ACC_W-1]}}, prop_signed};
+
+  always @* begin
+    move_next  = move_reg;
+    tries_next = tries_reg;
+    if (!attempt || acq_retry) begin
+      move_next  = {MOVE_W{1'b0}};
+      tries_next = {LIMIT_W{1'b0}};
+    end else begin
+      if (take) begin
+        if (move_sum > MOVE_MAX) move_next = MOVE_MAX;
+        else if (move_sum < MOVE_MIN) move_next = MOVE_MIN;
+        else move_next = move_sum;
+      end
+      if (loop_valid_reg && tries_reg != {LIMIT_W{1'b1}}) tries_next = tries_reg + 1'b1;
+    end
+  end
+
+  wire moved_half = (move_reg >= MOVE_HALF) || (move_reg <= -MOVE_HALF);
+  wire deadline = (cfg_acq_limit != {LIMIT_W{1'b0}}) && (tries_reg >= cfg_acq_limit) && !settle_done_reg;
+
+  always @(posedge clk) begin
+    if (reset) begin
+      move_reg    <= {MOVE_W{1'b0}};
+      tries_reg   <= {LIMIT_W{1'b0}};
+      retries_reg <= {RETRIES_W{1'b0}};
+    end else begin
+      move_reg  <= move_next;
+      tries_reg <= tries_next;
+      if (train_state == ST_INIT) retries_reg <= {RETRIES_W{1'b0}};
+      else if (acq_retry && retries_reg != {RETRIES_W{1'b1}}) retries_reg <= retries_reg + 1'b1;
+    end
+  end
+
+  assign acq_retry_want = attempt && (moved_half || deadline);
+  assign acq_retries = retries_reg;
 
   // Lock
   reg [AVG_W-1:0] average_reg;
@@ -324,7 +412,7 @@ module sec_timing #(
   always @* begin
     average_next = average_reg;
     count_next   = count_reg;
-    if (!run) begin
+    if (!run || acq_retry) begin
       average_next = {AVG_W{1'b0}};
       count_next   = {COUNT_W{1'b0}};
     end else begin
@@ -343,12 +431,12 @@ module sec_timing #(
     end
   end
 
-  wire lock_next = run && waited && in_window && steady && mse_small;
+  wire lock_next = run && !acq_retry && waited && in_window && steady && mse_small;
 
   // Loop has taken a decision, or could have, since it last started. The
   // first precursor hold follows this. Lock counts only open eyes, so it can
   // never come before it.
-  wire settle_done_next = run && (settle_done_reg || take || open_full);
+  wire settle_done_next = run && !acq_retry && (settle_done_reg || take || open_full);
 
   always @(posedge clk) begin
     if (reset) begin
@@ -369,7 +457,7 @@ module sec_timing #(
       average_reg     <= average_next;
       count_reg       <= count_next;
       lock_reg        <= lock_next;
-      lost_reg        <= lock_reg && run && !lock_next;
+      lost_reg        <= lock_reg && run && !acq_retry && !lock_next;
       settle_done_reg <= settle_done_next;
     end
   end

@@ -252,6 +252,11 @@ module sec_top #(
   wire timing_lock;
   wire lock_lost;
   wire timing_settled;
+  wire acq_retry_want;
+  wire acq_retry;
+  wire lock_restart;
+  wire [`SEC_ACQ_RETRIES_W-1:0] acq_retries;
+  wire [`SEC_ACQ_LIMIT_W-1:0] cfg_acq_limit;
   wire timing_hold_live = cfg_ffe_hold_en && cfg_hold_source;
   wire ovf_timing;
 
@@ -343,6 +348,7 @@ module sec_top #(
       .cfg_lock_window        (cfg_lock_window),
       .cfg_lock_limit         (cfg_lock_limit),
       .cfg_lock_mse           (cfg_lock_mse),
+      .cfg_acq_limit          (cfg_acq_limit),
       .cfg_capture_first      (cfg_capture_first),
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
@@ -367,6 +373,7 @@ module sec_top #(
       .phase_now              (phase_code),
       .snr                    (snr),
       .mse                    (mse),
+      .acq_retries            (acq_retries),
       .ing_valid              (ing_valid),
       .ing_clip               (ing_clip),
       .cadence_err            (cadence_err),
@@ -680,6 +687,7 @@ module sec_top #(
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
       .timing_lock     (timing_lock),
+      .acq_retry_want  (acq_retry_want),
       .ing_valid       (ing_valid),
       .ing_sample      (ing_sample),
       .res_valid       (res_valid),
@@ -698,6 +706,8 @@ module sec_top #(
       .exchange_pass   (exchange_pass),
       .set_ready       (set_ready),
       .set_ready_event (set_ready_event),
+      .acq_retry       (acq_retry),
+      .lock_restart    (lock_restart),
       .snr             (snr),
       .mse             (mse),
       .res_power       (res_power),
@@ -739,6 +749,7 @@ module sec_top #(
       .train_gear       (train_gear),
       .cfg_gain_gears   (cfg_gain_gears),
       .init_start       (init_start),
+      .acq_retry        (acq_retry),
       .ing_valid        (ing_valid),
       .ing_clip         (ing_clip),
       .res_valid        (res_valid),
@@ -834,6 +845,9 @@ module sec_top #(
       .train_gear      (train_gear),
       .cfg_gain_gears  (cfg_gain_gears),
       .mse             (mse),
+      .cfg_acq_limit   (cfg_acq_limit),
+      .acq_retry       (acq_retry),
+      .lock_restart    (lock_restart),
       .dec_level       (dec_level),
       .slc_valid       (m_decision_valid),
       .slc_decision    (m_decision_data),
@@ -841,7 +855,9 @@ module sec_top #(
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
       .timing_settled  (timing_settled),
-      .ovf_timing      (ovf_timing)
+      .ovf_timing      (ovf_timing),
+      .acq_retry_want  (acq_retry_want),
+      .acq_retries     (acq_retries)
   );
 
 endmodule

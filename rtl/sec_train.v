@@ -4,7 +4,8 @@
 // training on a failed check, divergence in TRACK or a rate change. A restart
 // that meets a pending swap waits, with the state held, until the swap ends.
 // The THP build runs EXCHANGE between EQUALIZE and TRACK, and leaves it for
-// TRACK only if both precoder swaps of the link are armed.
+// TRACK only if both precoder swaps of the link are armed. A slave's
+// acquisition retry restarts the gears of EQUALIZE but not its length.
 
 `include "sec_defs.vh"
 
@@ -44,6 +45,7 @@ module sec_train #(
     input wire cmd_halt,
     input wire swap_pending,
     input wire timing_lock,
+    input wire acq_retry_want,
 
     input wire                              ing_valid,
     input wire [`SEC_PAIRS*`SEC_TRIM_W-1:0] ing_sample,
@@ -64,6 +66,8 @@ module sec_train #(
     output wire                             exchange_pass,
     output wire                             set_ready,
     output wire                             set_ready_event,
+    output wire                             acq_retry,
+    output wire                             lock_restart,
     output wire [`SEC_PAIRS*`SEC_SNR_W-1:0] snr,
     output wire [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
 
@@ -310,6 +314,7 @@ module sec_train #(
   reg done_next;
   reg ready_reg;
   reg ready_event_reg;
+  reg lock_end_reg;
 
   // Events are not taken again while a restart waits for its swap
   wire last_beat = beat && timed_phase && !deferred_reg && (position_reg >= phase_len);
@@ -325,6 +330,7 @@ module sec_train #(
   wire owe_diverge = diverge_event || owe_diverge_reg;
 
   reg entry;
+  reg retry_now;
 
   // Next state
   always @* begin
@@ -373,11 +379,20 @@ module sec_train #(
     diverge_next = owe_diverge && entry;
     init_start_next = entry && (state_next == ST_INIT);
 
+    // A retry waits while the state is about to change, a restart is
+    // wanted or a swap runs, so it never mixes with a phase entry.
+    retry_now = acq_retry_want && (state_reg == ST_EQUALIZE) && !entry && !restart_wanted &&
+        !swap_pending;
+
     gear_len_next = gear_len_now;
     if (entry) begin
       position_next = {{(POSITION_W - 1) {1'b0}}, 1'b1};
       gear_next = {GEAR_W{1'b0}};
       gear_left_next = gear_left_now;
+    end else if (retry_now) begin
+      position_next = (beat && position_reg != POSITION_MAX) ? position_reg + 1'b1 : position_reg;
+      gear_next = {GEAR_W{1'b0}};
+      gear_left_next = {{(LEFT_W - LEN_W) {1'b0}}, gear_len_now};
     end else if (beat) begin
       position_next = (position_reg == POSITION_MAX) ? position_reg : position_reg + 1'b1;
       gear_next = gear_up ? gear_reg + 1'b1 : gear_reg;
@@ -409,6 +424,7 @@ module sec_train #(
       done_reg <= 1'b0;
       ready_reg <= 1'b0;
       ready_event_reg <= 1'b0;
+      lock_end_reg <= 1'b0;
       unlocked_reg <= {LEN_W{1'b0}};
     end else begin
       state_reg <= state_next;
@@ -427,6 +443,7 @@ module sec_train #(
       done_reg <= done_next;
       ready_reg <= THP != 0 && (state_reg == ST_EXCHANGE || state_reg == ST_TRACK);
       ready_event_reg <= THP != 0 && entry && state_next == ST_EXCHANGE;
+      lock_end_reg <= in_track && (lock_end_reg || (unlocked_over && !deferred_reg));
       unlocked_reg <= unlocked_next;
     end
   end
@@ -452,6 +469,8 @@ module sec_train #(
   assign exchange_pass   = (state_reg == ST_EXCHANGE) && (state_next == ST_TRACK);
   assign set_ready       = ready_reg;
   assign set_ready_event = ready_event_reg;
+  assign acq_retry       = retry_now;
+  assign lock_restart    = lock_end_reg;
   assign snr             = snr_all;
   assign mse             = mse_all;
 

@@ -208,6 +208,9 @@ def check_registers(check, registers):
                 check.equal(f"SEC_{key}_THP_RESET", thp_reset, source)
             elif re.fullmatch(r"[0-9A-Fa-f]+", field["reset"]):
                 reset |= (int(field["reset"], 16) << low) & mask
+                # a per-build reset kept in the header must equal the one value
+                if f"SEC_{key}_THP_RESET" in check.objects:
+                    check.equal(f"SEC_{key}_THP_RESET", (int(field["reset"], 16) << low) & mask, source)
             else:
                 resettable = False
         if name == "ID":

@@ -82,6 +82,7 @@
 #define SEC_REG_PHASE         0x053u
 #define SEC_REG_LOCK_LIMIT    0x054u
 #define SEC_REG_LOCK_MSE      0x055u
+#define SEC_REG_ACQ_TRY       0x056u
 #define SEC_REG_CAPTURE_CFG   0x058u
 #define SEC_REG_EXCHANGE_LEN  0x04Du
 #define SEC_REG_LINK          0x04Eu
@@ -280,8 +281,8 @@
 #define SEC_MSE_EQ_RESET                0x0000C000u
 #define SEC_MSE_DIV_THRESH_SHIFT        0
 #define SEC_MSE_DIV_THRESH_MASK         0x00FFFFFFu
-#define SEC_MSE_DIV_RESET               0x00010000u
-#define SEC_MSE_DIV_THP_RESET           0x00004C00u
+#define SEC_MSE_DIV_RESET               0x00002600u
+#define SEC_MSE_DIV_THP_RESET           0x00002600u
 #define SEC_DIV_COUNT_COUNT_SHIFT       0
 #define SEC_DIV_COUNT_COUNT_MASK        0x000FFFFFu
 #define SEC_DIV_COUNT_RESET             0x00001000u
@@ -340,8 +341,13 @@
 #define SEC_LOCK_LIMIT_RESET              0x00008000u
 #define SEC_LOCK_MSE_THRESH_SHIFT         0
 #define SEC_LOCK_MSE_THRESH_MASK          0x00FFFFFFu
-#define SEC_LOCK_MSE_RESET                0x00008000u
-#define SEC_LOCK_MSE_THP_RESET            0x00004C00u
+#define SEC_LOCK_MSE_RESET                0x00002600u
+#define SEC_LOCK_MSE_THP_RESET            0x00002600u
+#define SEC_ACQ_TRY_LIMIT_SHIFT           0
+#define SEC_ACQ_TRY_LIMIT_MASK            0x000FFFFFu
+#define SEC_ACQ_TRY_RETRIES_SHIFT         24
+#define SEC_ACQ_TRY_RETRIES_MASK          0x0F000000u
+#define SEC_ACQ_TRY_RESET                 0x00000000u
 
 /* Echo snapshot */
 #define SEC_CAPTURE_CFG_FIRST_SHIFT  0

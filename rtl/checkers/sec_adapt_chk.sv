@@ -40,6 +40,8 @@ module sec_adapt_chk #(
     input logic [           4:0] ffe_shift,
     input logic                  ffe_hold_en,
     input logic                  ffe_init,
+    input logic                  acq_retry,
+    input logic                  retry_clear,
     input logic [`SEC_PAIRS-1:0] dfe_upd_en,
     input logic [`SEC_PAIRS-1:0] dfe_upd_negative,
     input logic [           4:0] dfe_upd_shift,
@@ -216,10 +218,17 @@ module sec_adapt_chk #(
       fext_grp_wr_data == '0)
   else $error("INIT write missing or not zero");
 
+  // A slave's acquisition retry clears the FFE and DFE, not the precoder, in the cycle after it
   a_init_pulses :
   assert property (@(posedge clk) disable iff (reset)
-      ffe_init == init_pulse_due && dfe_init == init_pulse_due)
+      ffe_init == (init_pulse_due || retry_clear) && dfe_init == (init_pulse_due || retry_clear))
   else $error("ffe_init or dfe_init off I + 4 (%0d cycles after init_start)", since_init);
+
+  a_retry_clear :
+  assert property (@(posedge clk) disable iff (reset) acq_retry |=> retry_clear);
+
+  a_retry_clear_source :
+  assert property (@(posedge clk) disable iff (reset) !acq_retry |=> !retry_clear);
 
   a_init_alone :
   assert property (@(posedge clk) disable iff (reset) init_pulse_due |-> !inplace_update)
@@ -330,6 +339,8 @@ bind sec_adapt sec_adapt_chk #(
     .ffe_shift        (ffe_shift),
     .ffe_hold_en      (ffe_hold_en),
     .ffe_init         (ffe_init),
+    .acq_retry        (acq_retry),
+    .retry_clear      (retry_clear_reg),
     .dfe_upd_en       (dfe_upd_en),
     .dfe_upd_negative (dfe_upd_negative),
     .dfe_upd_shift    (dfe_upd_shift),

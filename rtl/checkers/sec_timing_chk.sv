@@ -17,6 +17,7 @@ module sec_timing_chk #(
     input logic                                 take,
     input logic                                 acquire,
     input logic                                 closed,
+    input logic                                 shut,
     input logic                                 restart_shift,
     input logic                                 mse_small,
     input logic                                 timing_settled,
@@ -31,7 +32,13 @@ module sec_timing_chk #(
     input logic [             `SEC_PHASE_W-1:0] phase_code,
     input logic                                 timing_lock,
     input logic                                 lock_lost,
-    input logic                                 ovf_timing
+    input logic                                 ovf_timing,
+    input logic                                 acq_retry,
+    input logic                                 acq_retry_want,
+    input logic [  `SEC_TIMING_ACC_W+1:0]       move,
+    input logic [     `SEC_ACQ_LIMIT_W-1:0]     tries,
+    input logic [   `SEC_ACQ_RETRIES_W-1:0]     retries,
+    input logic [        `SEC_TIMING_ACC_W-1:0] prop
 );
 
   localparam logic [12:0] LOCK_WAIT = `SEC_TIMING_LOCK_WAIT;
@@ -67,7 +74,7 @@ module sec_timing_chk #(
   logic outside_still, taken_still, moved;
   logic [`SEC_PHASE_W-1:0] half;
   assign outside_still = !cfg_master && !run && !restart_shift;
-  assign taken_still = !cfg_master && !take && !acquire && !restart_shift;
+  assign taken_still = !cfg_master && !take && !acquire && !restart_shift && !acq_retry;
   assign moved = !cfg_master && restart_shift;
   assign half = phase_code + 7'd64;
 
@@ -98,13 +105,39 @@ module sec_timing_chk #(
   // error restarts the wait
   a_count_on_judge :
   assert property (@(posedge clk) disable iff (reset)
-      run && !judge && !closed && mse_small |=> $stable(count));
+      run && !judge && !closed && mse_small && !acq_retry |=> $stable(count));
 
   a_count_closed :
   assert property (@(posedge clk) disable iff (reset) closed |=> count == '0);
 
   a_count_mse :
   assert property (@(posedge clk) disable iff (reset) run && !mse_small |=> count == '0);
+
+  // A closed eye counts at once outside TRACK, and in TRACK only once it
+  // ends a run of CLOSED_RUN closed eyes. Before that it counts as open.
+  localparam logic [4:0] RUN_LAST = 5'(`SEC_TIMING_CLOSED_RUN - 1);
+  logic [4:0] shut_seen;
+
+  always_ff @(posedge clk) begin
+    if (reset || !run) shut_seen <= '0;
+    else if (shut) shut_seen <= (shut_seen == 5'd31) ? shut_seen : shut_seen + 5'd1;
+    else if (judge) shut_seen <= '0;
+  end
+
+  a_closed_shut :
+  assert property (@(posedge clk) disable iff (reset) closed |-> shut);
+
+  a_closed_outside_track :
+  assert property (@(posedge clk) disable iff (reset)
+      reset_seen && shut && train_state != `SEC_ST_TRACK |-> closed);
+
+  a_closed_track_run :
+  assert property (@(posedge clk) disable iff (reset)
+      reset_seen && shut && train_state == `SEC_ST_TRACK |-> closed == (shut_seen >= RUN_LAST));
+
+  a_short_run_counts :
+  assert property (@(posedge clk) disable iff (reset)
+      shut && !closed && in_window && mse_small && count != LOCK_WAIT |=> count == $past(count) + 13'd1);
 
   // Settling: the phase waits for a full run of open eyes, and the first
   // precursor hold starts with the first beat that may move it
@@ -139,14 +172,14 @@ module sec_timing_chk #(
 
   a_acquire_integral_only :
   assert property (@(posedge clk) disable iff (reset)
-      acquire && !restart_shift && !cfg_master |=> phase == $past(phase + integral));
+      acquire && !restart_shift && !cfg_master && !acq_retry |=> phase == $past(phase + integral));
 
   a_held_settling :
   assert property (@(posedge clk) disable iff (reset)
       judge && !take |-> !timing_settled && open_count != LOCK_WAIT);
 
   a_settled_take :
-  assert property (@(posedge clk) disable iff (reset) take |=> timing_settled);
+  assert property (@(posedge clk) disable iff (reset) take && !acq_retry |=> timing_settled);
 
   a_count_within_open :
   assert property (@(posedge clk) disable iff (reset) count <= open_count);
@@ -162,7 +195,8 @@ module sec_timing_chk #(
       !timing_settled && !take && open_count != LOCK_WAIT |=> !timing_settled);
 
   a_settled_kept :
-  assert property (@(posedge clk) disable iff (reset) timing_settled && run |=> timing_settled);
+  assert property (@(posedge clk) disable iff (reset)
+      timing_settled && run && !acq_retry |=> timing_settled);
 
   a_lock_in_loop :
   assert property (@(posedge clk) disable iff (reset) !run |=> !timing_lock);
@@ -181,10 +215,11 @@ module sec_timing_chk #(
 
   a_lost_on_fall :
   assert property (@(posedge clk) disable iff (reset)
-      timing_lock && run |=> lock_lost == !timing_lock);
+      timing_lock && run && !acq_retry |=> lock_lost == !timing_lock);
 
   a_lost_only_on_fall :
-  assert property (@(posedge clk) disable iff (reset) !(timing_lock && run) |=> !lock_lost);
+  assert property (@(posedge clk) disable iff (reset)
+      !(timing_lock && run) || acq_retry |=> !lock_lost);
 
   // Integrator: the exact sum, clipped to the register width, and the
   // overflow event exactly when it clips
@@ -202,12 +237,11 @@ module sec_timing_chk #(
       ((integrator_exact < INT_LOW) ? INT_LOW[INT_W-1:0] : integrator_exact[INT_W-1:0]);
 
   a_integrator_exact :
-  assert property (@(posedge clk) disable iff (reset) run && (take || acquire) |=> integrator == $past(
-      integrator_expected
-  ));
+  assert property (@(posedge clk) disable iff (reset)
+      run && (take || acquire) && !acq_retry |=> integrator == $past(integrator_expected));
   a_integrator_flag :
   assert property (@(posedge clk) disable iff (reset) 1'b1 |=> ovf_timing == $past(
-      run && (take || acquire) && integrator_clips
+      run && (take || acquire) && integrator_clips && !acq_retry
   ));
 
   // Lock average: S + z - (S >>> leak), which never wraps
@@ -221,7 +255,7 @@ module sec_timing_chk #(
   assign average_exact = average_wide + (AVG_W + 2)'($signed(loop_input)) - (average_wide >>> LEAK);
 
   a_average_exact :
-  assert property (@(posedge clk) disable iff (reset) run && judge |=> (AVG_W + 2)'($signed(
+  assert property (@(posedge clk) disable iff (reset) run && judge && !acq_retry |=> (AVG_W + 2)'($signed(
       average
   )) == $past(
       average_exact
@@ -229,6 +263,70 @@ module sec_timing_chk #(
 
   a_lost_pulse :
   assert property (@(posedge clk) disable iff (reset) lock_lost |=> !lock_lost);
+
+  // Acquisition retries
+  localparam MOVE_W = `SEC_TIMING_ACC_W + 2;
+  localparam logic signed [MOVE_W-1:0] MOVE_MAX = MOVE_W'(1) <<< `SEC_TIMING_ACC_W;
+  localparam logic [`SEC_TIMING_ACC_W-1:0] HALF = `SEC_TIMING_ACC_W'(1) << (`SEC_TIMING_ACC_W - 1);
+
+  logic attempt;
+  assign attempt = run && train_state == `SEC_ST_EQUALIZE;
+
+  // Only a slave in EQUALIZE retries, and only when it wants to
+  a_retry_in_attempt :
+  assert property (@(posedge clk) disable iff (reset) acq_retry |-> acq_retry_want && attempt);
+
+  a_want_in_attempt :
+  assert property (@(posedge clk) disable iff (reset) acq_retry_want |-> attempt && !cfg_master);
+
+  // The phase lands half a symbol from where the proportional steps would have left it
+  a_retry_phase :
+  assert property (@(posedge clk) disable iff (reset)
+      acq_retry |=> phase == $past(phase - move[`SEC_TIMING_ACC_W-1:0] + HALF));
+
+  a_retry_clears :
+  assert property (@(posedge clk) disable iff (reset) acq_retry |=>
+      integrator == '0 && integral == '0 && count == '0 && open_count == '0 && !timing_settled
+      && !timing_lock && !lock_lost && !ovf_timing && move == '0 && tries == '0);
+
+  // The move counts the proportional path only, within its bounds
+  a_move_bound :
+  assert property (@(posedge clk) disable iff (reset)
+      $signed(move) <= MOVE_MAX && $signed(move) >= -MOVE_MAX);
+
+  logic signed [MOVE_W-1:0] move_step;
+  logic signed [MOVE_W-1:0] move_expected;
+  assign move_step = $signed(move) + MOVE_W'($signed(prop));
+  assign move_expected = (move_step > MOVE_MAX) ? MOVE_MAX :
+      ((move_step < -MOVE_MAX) ? -MOVE_MAX : move_step);
+
+  a_move_sum :
+  assert property (@(posedge clk) disable iff (reset)
+      attempt && take && !acq_retry |=> move == $past(move_expected));
+
+  a_move_acquire :
+  assert property (@(posedge clk) disable iff (reset)
+      attempt && !take && !acq_retry |=> $stable(move));
+
+  a_move_outside :
+  assert property (@(posedge clk) disable iff (reset) !attempt |=> move == '0 && tries == '0);
+
+  // A retry wanted on the deadline comes only before the loop settles
+  a_want_move_or_unsettled :
+  assert property (@(posedge clk) disable iff (reset)
+      acq_retry_want && timing_settled |-> $signed(move) >= $signed(MOVE_W'(HALF))
+      || $signed(move) <= -$signed(MOVE_W'(HALF)));
+
+  a_retries_count :
+  assert property (@(posedge clk) disable iff (reset)
+      train_state != `SEC_ST_INIT && !acq_retry |=> $stable(retries));
+
+  a_retries_init :
+  assert property (@(posedge clk) disable iff (reset) train_state == `SEC_ST_INIT |=> retries == '0);
+
+  a_retries_step :
+  assert property (@(posedge clk) disable iff (reset)
+      acq_retry && retries != '1 |=> retries == $past(retries) + 1'b1);
 
 endmodule
 
@@ -247,6 +345,7 @@ bind sec_timing sec_timing_chk #(
     .take(take),
     .acquire(acquire),
     .closed(closed),
+    .shut(shut),
     .restart_shift(restart_shift),
     .mse_small(mse_small),
     .timing_settled(timing_settled),
@@ -261,5 +360,11 @@ bind sec_timing sec_timing_chk #(
     .phase_code(phase_code),
     .timing_lock(timing_lock),
     .lock_lost(lock_lost),
-    .ovf_timing(ovf_timing)
+    .ovf_timing(ovf_timing),
+    .acq_retry(acq_retry),
+    .acq_retry_want(acq_retry_want),
+    .move(move_reg),
+    .tries(tries_reg),
+    .retries(retries_reg),
+    .prop(prop_reg)
 );

@@ -37,6 +37,8 @@ module sec_train_chk #(
     input logic                             exchange_pass,
     input logic                             set_ready,
     input logic                             set_ready_event,
+    input logic                             acq_retry,
+    input logic                             lock_restart,
     input logic [`SEC_PAIRS*`SEC_MSE_W-1:0] mse,
     input logic [`SEC_PAIRS*`SEC_SNR_W-1:0] snr,
     input logic [   `SEC_PAIRS*POWER_W-1:0] raw_power,
@@ -200,16 +202,35 @@ module sec_train_chk #(
 
   // Gear
   // Within a phase the gear only climbs, one gear per beat at most, and the
-  // states without a step-table row stay at gear 0.
+  // states without a step-table row stay at gear 0. A slave's acquisition
+  // retry starts the gears of EQUALIZE again.
   a_gear_zero_on_entry :
-  assert property (@(posedge clk) disable iff (reset) entry |=> train_gear == '0);
+  assert property (@(posedge clk) disable iff (reset) entry || acq_retry |=> train_gear == '0);
+
+  a_retry_in_equalize :
+  assert property (@(posedge clk) disable iff (reset)
+      acq_retry |-> train_state == EQUALIZE && !entry && !swap_pending && !fail_event
+      && !rate_event && !deferred_reg);
+
+  a_retry_keeps_state :
+  assert property (@(posedge clk) disable iff (reset) acq_retry |=> train_state == EQUALIZE);
+
+  // The flag for the half-symbol move is set only by the lock count in TRACK
+  a_lock_restart_source :
+  assert property (@(posedge clk) disable iff (reset)
+      !lock_restart && !(train_state == TRACK && unlocked_over && !deferred_reg) |=> !lock_restart);
+
+  a_lock_restart_track :
+  assert property (@(posedge clk) disable iff (reset) train_state != TRACK |=> !lock_restart);
 
   a_gear_steps_up :
   assert property (@(posedge clk) disable iff (reset)
-      !entry |=> train_gear == gear_before || (gear_before != '1 && train_gear == gear_before + 1'b1));
+      !entry && !acq_retry |=> train_gear == gear_before ||
+      (gear_before != '1 && train_gear == gear_before + 1'b1));
 
   a_gear_moves_on_beats :
-  assert property (@(posedge clk) disable iff (reset) !entry && !beat |=> train_gear == gear_before);
+  assert property (@(posedge clk) disable iff (reset)
+      !entry && !acq_retry && !beat |=> train_gear == gear_before);
 
   a_gear_zero_without_row :
   assert property (@(posedge clk) disable iff (reset)
@@ -288,6 +309,8 @@ bind sec_train sec_train_chk #(
     .exchange_pass(exchange_pass),
     .set_ready(set_ready),
     .set_ready_event(set_ready_event),
+    .acq_retry(acq_retry),
+    .lock_restart(lock_restart),
     .mse(mse),
     .snr(snr),
     .raw_power(raw_power),

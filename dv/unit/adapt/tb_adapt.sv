@@ -176,6 +176,7 @@ module tb_adapt #(
       .train_gear       (cur_gear),
       .cfg_gain_gears   (cur_gain),
       .init_start       (cur_init_start),
+      .acq_retry        (1'b0),
       .ing_valid        (cur_ing_valid),
       .ing_clip         (cur_ing_clip),
       .res_valid        (cur_res_valid),

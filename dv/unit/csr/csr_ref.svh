@@ -26,7 +26,7 @@
     if (index == 'h005) return KIND_CMD;
     if (index == 'h008) return KIND_W1C;
     if (index inside {['h020 : 'h023]}) return KIND_WC;
-    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h054, 'h055, 'h058})
+    if (index inside {'h004, 'h009, ['h010 : 'h018], ['h040 : 'h04E], ['h050 : 'h052], 'h054, 'h055, 'h056, 'h058})
       return KIND_RW;
     if (index inside {['h060 : 'h07D], ['h080 : 'h082]}) return KIND_RW;
     return KIND_NONE;
@@ -40,7 +40,7 @@
       'h04D: return 32'hFFFFF;
       'h04E: return 32'h1;
       'h018: return {16'hFFFF, 7'd0, 9'h1FF};
-      'h040, 'h041, 'h042, 'h046, 'h04C, 'h054: return 32'hFFFFF;
+      'h040, 'h041, 'h042, 'h046, 'h04C, 'h054, 'h056: return 32'hFFFFF;
       'h04B: return 32'h070F_FFFF;
       'h043: return 32'h1F;
       'h044, 'h045, 'h055: return 32'hFFFFFF;
@@ -123,6 +123,7 @@
       'h050: return {16'h0010, 8'h08, 8'h0F};
       'h052: return 32'h0100;
       'h054: return `SEC_LOCK_LIMIT_RESET;
+      'h056: return `SEC_ACQ_TRY_RESET;
       'h058: return {16'h0140, 16'h0000};
       'h080: return `SEC_STEP_RULE_RESET;
       'h081: return `SEC_STEP_OFFSET_RESET;
@@ -195,7 +196,9 @@
       case (ref_kind(address))
         KIND_NONE: resp = SLVERR;
         KIND_RO: data = ref_ro_value(address);
-        KIND_RW: data = ref_rw[address];
+        // ACQ_TRY carries the read-only retry count beside its limit
+        KIND_RW:
+        data = ref_rw[address] | ((address == 'h056) ? 32'(acq_retries) << `SEC_ACQ_RETRIES_LSB : 32'h0);
         KIND_CMD: data = 32'h0;
         KIND_W1C: data = 32'(ref_irq_status);
         KIND_WC: data = {16'd0, ref_clip_count[address-'h020]};

@@ -100,9 +100,11 @@
         mse[24*pair+:24] = (round == 0) ? 24'hFF_FFFF : 24'($urandom());
       end
       phase_now = 7'($urandom());
+      acq_retries = (round == 0) ? '1 : `SEC_ACQ_RETRIES_W'($urandom());
       wait_cycles(2);
       for (int index = 'h024; index < 'h02C; index++) expect_read(index, "SNR and MSE");
       expect_read('h053, "PHASE");
+      expect_read('h056, "ACQ_TRY");
       queue_read('h024, 8);
       check_scoreboard();
     end

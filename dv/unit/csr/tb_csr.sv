@@ -64,6 +64,7 @@ module tb_csr #(
   logic partner_armed;
   logic precoder_armed;
   logic [6:0] phase_now = 7'd0;
+  logic [`SEC_ACQ_RETRIES_W-1:0] acq_retries = '0;
   logic [PAIRS*16-1:0] snr = '0;
   logic [PAIRS*24-1:0] mse = '0;
   logic ing_valid = 1'b0;
@@ -174,6 +175,7 @@ module tb_csr #(
   logic [6:0] cfg_phase_master;
   logic [15:0] cfg_lock_window;
   logic [19:0] cfg_lock_limit;
+  logic [`SEC_ACQ_LIMIT_W-1:0] cfg_acq_limit;
   logic [8:0] cfg_capture_first;
   logic [8:0] cfg_capture_count;
   logic [1:0] cfg_capture_pair;
@@ -251,6 +253,7 @@ module tb_csr #(
       .cfg_phase_master       (cfg_phase_master),
       .cfg_lock_window        (cfg_lock_window),
       .cfg_lock_limit         (cfg_lock_limit),
+      .cfg_acq_limit          (cfg_acq_limit),
       .cfg_capture_first      (cfg_capture_first),
       .cfg_capture_count      (cfg_capture_count),
       .cfg_capture_pair       (cfg_capture_pair),
@@ -268,6 +271,7 @@ module tb_csr #(
       .phase_now              (phase_now),
       .snr                    (snr),
       .mse                    (mse),
+      .acq_retries            (acq_retries),
       .ing_valid              (ing_valid),
       .ing_clip               (ing_clip),
       .cadence_err            (event_bits[`SEC_IRQ_CADENCE]),

@@ -37,12 +37,19 @@ module tb_timing;
   reg [PAIRS*LEVEL_W-1:0] dec_level = '0;
   reg slc_valid = 1'b0;
   reg [PAIRS*`SEC_DEC_W-1:0] slc_decision = '0;
+  // The sequencer's share of a retry: it blocks one while the state changes or a swap runs
+  reg [`SEC_ACQ_LIMIT_W-1:0] cfg_acq_limit = '0;
+  reg retry_block = 1'b1;
+  reg lock_restart = 1'b0;
 
   wire [`SEC_PHASE_W-1:0] phase_code;
   wire timing_lock;
   wire lock_lost;
   wire ovf_timing;
   wire timing_settled;
+  wire acq_retry_want;
+  wire [`SEC_ACQ_RETRIES_W-1:0] acq_retries;
+  wire acq_retry = acq_retry_want && !retry_block;
 
   sec_timing #(
       .THP(THP)
@@ -61,6 +68,9 @@ module tb_timing;
       .train_gear      (train_gear),
       .cfg_gain_gears  (cfg_gain_gears),
       .mse             (mse),
+      .cfg_acq_limit   (cfg_acq_limit),
+      .acq_retry       (acq_retry),
+      .lock_restart    (lock_restart),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
       .slc_decision    (slc_decision),
@@ -68,7 +78,9 @@ module tb_timing;
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
       .timing_settled  (timing_settled),
-      .ovf_timing      (ovf_timing)
+      .ovf_timing      (ovf_timing),
+      .acq_retry_want  (acq_retry_want),
+      .acq_retries     (acq_retries)
   );
 
   integer cycle = 0;
@@ -78,11 +90,12 @@ module tb_timing;
 
   task automatic trace_cycle;
     $fdisplay(
-        trace_fd, "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
+        trace_fd,
+        "T %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %s",
         reset, slc_valid, train_state, cfg_master, cfg_timing_pairs, cfg_kp_shift, cfg_ki_shift,
         cfg_phase_master, cfg_lock_window, slc_decision, dec_level, train_gear, cfg_gain_gears,
-        cfg_lock_mse, mse, phase_code,
-        timing_lock, lock_lost, ovf_timing, timing_settled, truth);
+        cfg_lock_mse, mse, cfg_acq_limit, retry_block, lock_restart, phase_code,
+        timing_lock, lock_lost, ovf_timing, timing_settled, acq_retry_want, acq_retries, truth);
   endtask
 
   // Replay of a generated case
@@ -90,7 +103,7 @@ module tb_timing;
     integer fd, got;
     string tag;
     reg [31:0] f_reset, f_valid, f_state, f_master, f_pairs, f_kp, f_ki, f_code, f_window;
-    reg [31:0] f_gear, f_gain, f_lock_mse;
+    reg [31:0] f_gear, f_gain, f_lock_mse, f_limit, f_block, f_lock_restart;
     reg [127:0] f_decision, f_level, f_mse;
     fd = $fopen(case_file, "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_file);
@@ -103,7 +116,7 @@ module tb_timing;
       if (tag != "C") $fatal(1, "unknown line '%s' at cycle %0d", tag, cycle);
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           f_reset,
           f_valid,
           f_state,
@@ -118,9 +131,12 @@ module tb_timing;
           f_gear,
           f_gain,
           f_lock_mse,
-          f_mse
+          f_mse,
+          f_limit,
+          f_block,
+          f_lock_restart
       );
-      if (got != 15) $fatal(1, "bad stimulus at cycle %0d", cycle);
+      if (got != 18) $fatal(1, "bad stimulus at cycle %0d", cycle);
       reset            = f_reset[0];
       slc_valid        = f_valid[0];
       train_state      = f_state[`SEC_STATE_W-1:0];
@@ -136,6 +152,9 @@ module tb_timing;
       cfg_gain_gears   = f_gain[`SEC_GEAR_W-1:0];
       cfg_lock_mse     = f_lock_mse[MSE_W-1:0];
       mse              = f_mse[PAIRS*MSE_W-1:0];
+      cfg_acq_limit    = f_limit[`SEC_ACQ_LIMIT_W-1:0];
+      retry_block      = f_block[0];
+      lock_restart     = f_lock_restart[0];
       #0.1;
       trace_cycle();
       cycle = cycle + 1;

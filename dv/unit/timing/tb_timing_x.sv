@@ -35,6 +35,8 @@ module tb_timing_x;
   wire                        lock_lost;
   wire                        ovf_timing;
   wire                        timing_settled;
+  wire                        acq_retry_want;
+  wire [`SEC_ACQ_RETRIES_W-1:0] acq_retries;
 
   sec_timing dut (
       .clk             (clk),
@@ -49,6 +51,9 @@ module tb_timing_x;
       .cfg_hold_live   (cfg_hold_live),
       .train_state     (train_state),
       .mse             (mse),
+      .cfg_acq_limit   (20'd300),
+      .acq_retry       (acq_retry_want),
+      .lock_restart    (1'b0),
       .dec_level       (dec_level),
       .slc_valid       (slc_valid),
       .slc_decision    (slc_decision),
@@ -56,7 +61,9 @@ module tb_timing_x;
       .timing_lock     (timing_lock),
       .lock_lost       (lock_lost),
       .timing_settled  (timing_settled),
-      .ovf_timing      (ovf_timing)
+      .ovf_timing      (ovf_timing),
+      .acq_retry_want  (acq_retry_want),
+      .acq_retries     (acq_retries)
   );
 
   integer cycle;
@@ -111,7 +118,8 @@ module tb_timing_x;
 
       #0.1;
       if (cycle >= 3) begin
-        if (^{phase_code, timing_lock, lock_lost, ovf_timing, timing_settled} === 1'bx) begin
+        if (^{phase_code, timing_lock, lock_lost, ovf_timing, timing_settled, acq_retry_want,
+              acq_retries} === 1'bx) begin
           unknown = unknown + 1;
           if (unknown <= 5) $display("unknown output in cycle %0d", cycle);
         end

@@ -7,8 +7,9 @@ TIMING_PY     := dv/unit/timing/timing_case.py dv/unit/timing/timing_check.py \
                  dv/unit/timing/timing_ref.py dv/model/params.py
 TIMING_RAND   := +verilator+rand+reset+2
 TIMING_CASES  := unit_400 unit_200 lock_400 lock_200 sat_400 sat_200 modes_400 modes_200 \
-                 integral_400 integral_200 restart_400 restart_200 mse_400 mse_200 gain_400 gain_200
-TIMING_THP    := unit_400 unit_200 sat_400 mse_400
+                 integral_400 integral_200 restart_400 restart_200 mse_400 mse_200 gain_400 gain_200 \
+                 retry_400 retry_200 retry_live_400 outlier_400 outlier_200
+TIMING_THP    := unit_400 unit_200 sat_400 mse_400 retry_400
 TIMING_CLOSED := drift_400 drift_200 step_400 step_200 acquire_400 acquire_200 settle_400 settle_200
 TIMING_SPIN   := spin_400 spin_200 slip_400 spin_2500_400 spin_2500_200 spin_5000_400 \
                  spin_5000_200
@@ -74,9 +75,18 @@ $(eval $(call TIMING_TEST,restart_200,dfe,restart_200,91,0,--min lock_rise=5 --m
 $(eval $(call TIMING_TEST,mse_400,dfe,mse_400,98,0,--min lock_rise=6 --min lost=6 --min mse_held=3 --min mse_restart=3000 --min half_move=4,--cycles 90000))
 $(eval $(call TIMING_TEST,mse_200,dfe,mse_200,99,0,--min lock_rise=3 --min lost=3 --min mse_held=3 --min mse_restart=3000 --min half_move=1))
 $(eval $(call TIMING_TEST,thp_mse_400,thp,mse_400,100,1,--min lock_rise=6 --min lost=6 --min mse_held=3 --min mse_restart=3000 --min half_move=3,--cycles 90000))
+# Runs of closed eyes in TRACK: short ones keep lock, a run of CLOSED_RUN restarts the wait
+$(eval $(call TIMING_TEST,outlier_400,dfe,outlier_400,102,0,--min shut_locked=80 --min closed_track=20 --min lost=10 --min lock_rise=10,--cycles 120000))
+$(eval $(call TIMING_TEST,outlier_200,dfe,outlier_200,103,0,--min shut_locked=60 --min closed_track=20 --min lost=10 --min lock_rise=10,--cycles 200000))
 # Gain gears: the eye stays closed and the wait starts after them
 $(eval $(call TIMING_TEST,gain_400,dfe,gain_400,98,0,--min gain_closed=20000 --min settled=4 --min taken=10000 --min settling=4000,--cycles 150000,+hold_live))
 $(eval $(call TIMING_TEST,gain_200,dfe,gain_200,99,0,--min gain_closed=20000 --min settled=3 --min taken=8000 --min settling=4000,--cycles 200000,+hold_live))
+# Acquisition retries on the proportional move and the deadline, held back
+# by the sequencer, and the half-symbol move after a TRACK ended by the lock count
+$(eval $(call TIMING_TEST,retry_400,dfe,retry_400,101,0,--min retry_move=20 --min retry_deadline=40 --min retry_held=5 --min lock_move=5 --min retries_full=5,--cycles 120000))
+$(eval $(call TIMING_TEST,retry_200,dfe,retry_200,102,0,--min retry_move=10 --min retry_deadline=20 --min retry_held=3 --min lock_move=3 --min retries_full=3,--cycles 160000))
+$(eval $(call TIMING_TEST,retry_live_400,dfe,retry_400,103,0,--min retry_move=2 --min retry_deadline=40 --min lock_move=5 --min settling=1000,--cycles 120000,+hold_live))
+$(eval $(call TIMING_TEST,thp_retry_400,thp,retry_400,104,1,--min retry_move=20 --min retry_deadline=40 --min retry_held=5 --min lock_move=5,--cycles 120000))
 $(eval $(call TIMING_TEST,thp_unit_400,thp,unit_400,79,1,--min taken=15000 --min master_load=100))
 $(eval $(call TIMING_TEST,thp_unit_200,thp,unit_200,80,1,--min taken=8000 --min master_load=100 --min closed=1000,--cycles 120000))
 $(eval $(call TIMING_TEST,thp_sat_400,thp,sat_400,81,1,--min ovf=1000 --min wrap=100))

@@ -5,7 +5,7 @@ tb_timing to replay. timing_check.py judges the trace against the reference."""
 import argparse
 import random
 
-from timing_ref import EQUALIZE, GATE, PAIRS, TRACK, WAIT as LOCK_WAIT, level_width, sec
+from timing_ref import CLOSED_RUN, EQUALIZE, GATE, PAIRS, TRACK, WAIT as LOCK_WAIT, level_width, sec
 
 IDLE = sec("ST_IDLE")
 INIT = sec("ST_INIT")
@@ -33,7 +33,8 @@ class Bench:
         self.level_w = level_width(thp)
         self.lines = []
         self.cfg = dict(master=0, pairs=0xF, kp=8, ki=16, code=0, window=0x100, gear=0, gain=0,
-                        lock_mse=sec("LOCK_MSE_THP_RESET") if thp else sec("LOCK_MSE_RESET"))
+                        lock_mse=sec("LOCK_MSE_THP_RESET") if thp else sec("LOCK_MSE_RESET"),
+                        acq_limit=0, block=1, lock_restart=0)
         # MSE_p of each pair as sec_train shows it
         self.mse = [0] * PAIRS
         self.mse_churn = 0.0
@@ -166,7 +167,8 @@ class Bench:
             f"C {self.reset:x} {out_valid:x} {self.state:x} {self.cfg['master']:x} "
             f"{self.cfg['pairs']:x} {self.cfg['kp']:x} {self.cfg['ki']:x} {self.cfg['code']:x} "
             f"{self.cfg['window']:x} {word:x} {level:x} {self.cfg['gear']:x} {self.cfg['gain']:x} "
-            f"{self.cfg['lock_mse']:x} {mse:x}")
+            f"{self.cfg['lock_mse']:x} {mse:x} {self.cfg['acq_limit']:x} {self.cfg['block']:x} "
+            f"{self.cfg['lock_restart']:x}")
 
     def any_w(self):
         """A decision of the legal range, as dec_level may hold between beats."""
@@ -416,17 +418,110 @@ def case_gain(bench, rng, cycles):
                   gain=rng.randrange(8))
 
 
+def case_retry(bench, rng, cycles):
+    """Acquisition retries in EQUALIZE. A steady detector bias with a strong
+    proportional gain moves the phase half a symbol, and a noisy PAM2 eye that
+    never stays open runs the attempt into ACQ_TRY.LIMIT. The sequencer holds
+    a wanted retry back now and then, master mode and TRACK never retry, the
+    retry count saturates and INIT clears it, and TRACK ends by the lock count
+    into INIT or IDLE, where the phase moves half a symbol."""
+    per_beat = 2 if bench.rate else 1
+    bench.do_reset()
+    bench.source = bench.channel_decision
+    bench.pam2 = True
+    bench.run(100, state=IDLE, kp=8, ki=16, block=0)
+    while len(bench.lines) < cycles:
+        # proportional move: clean eye, steady bias one way or the other
+        bench.noise = 0.05
+        bench.set_bias(rng.choice([-1, 1]) * rng.uniform(1500, 4000))
+        bench.run(rng.randint(1500, 4000) * per_beat, state=EQUALIZE, master=0, kp=rng.choice([3, 4, 5]),
+                  ki=rng.choice([16, 20, 31]), acq_limit=rng.choice([0, 0, rng.randint(3000, 9000)]),
+                  block=0)
+        # retries held back for a while, as the sequencer does during a swap
+        bench.run(rng.randint(5, 60) * per_beat, block=1)
+        bench.run(rng.randint(200, 800) * per_beat, block=0)
+
+        # deadline: a new EQUALIZE whose PAM2 eye is closed nearly always
+        bench.noise = rng.choice([8.0, 12.0])
+        bench.set_bias(rng.uniform(-500, 500))
+        bench.run(rng.randint(5, 30) * per_beat, state=IDLE)
+        bench.run(rng.randint(2000, 6000) * per_beat, state=EQUALIZE, acq_limit=rng.randint(40, 400), kp=8,
+                  ki=16)
+        if rng.random() < 0.5:
+            # the deadline written to 0 and back
+            bench.run(rng.randint(200, 600) * per_beat, acq_limit=0)
+            bench.run(rng.randint(200, 600) * per_beat, acq_limit=rng.randint(40, 400))
+        # a slave in master mode, and TRACK, never retry
+        bench.run(rng.randint(100, 400) * per_beat, master=1)
+        bench.pam2 = False
+        bench.noise = 0.3
+        bench.run(rng.randint(300, 800) * per_beat, state=TRACK, master=0)
+        bench.pam2 = True
+
+        # TRACK ended by the lock count: the flag is high from the event to the first cycle of INIT or IDLE
+        bench.run(rng.randint(1, 20), lock_restart=1)
+        ending = rng.choice([INIT, IDLE])
+        bench.run(rng.choice([1, 1, 2]), state=ending, master=int(rng.random() < 0.2))
+        bench.run(rng.randint(1, 40) * per_beat, lock_restart=0, master=0)
+        bench.run(rng.randint(20, 200) * per_beat, state=rng.choice(OTHER_STATES))
+        if rng.random() < 0.3:
+            # a lock flag outside that cycle moves nothing
+            bench.run(rng.randint(1, 5), lock_restart=1, state=rng.choice((QUIET, CANCEL)))
+            bench.run(rng.randint(10, 50), lock_restart=0)
+        if rng.random() < 0.2:
+            bench.run(rng.randint(1, 3), reset=1, state=IDLE)
+            bench.decisions = []
+            bench.sample_valid = [0] * (LAT + 1)
+            bench.beat = 0
+            bench.run(LAT + 12, reset=0)
+
+
+def case_outlier(bench, rng, cycles):
+    """A locked loop in TRACK that meets runs of closed eyes. A decision far
+    from its level on one pair shuts its own eye and the next, so a burst of k
+    such decisions makes a run of k + 1. Short runs must leave the lock and
+    its wait alone, and a run of CLOSED_RUN must restart the wait, so the
+    bursts range from one decision to a few past the run length."""
+    per_beat = 2 if bench.rate else 1
+    burst = [0]
+
+    def outlier_decision():
+        beats = bench.channel_decision()
+        if burst[0] > 0:
+            burst[0] -= 1
+            p = rng.randrange(PAIRS)
+            index, soft, w = beats[p]
+            soft += rng.choice([-1, 1]) * (GATE + 64 + rng.randrange(GATE))
+            beats[p] = (index, max(-SOFT_MAX - 1, min(SOFT_MAX, soft)), w)
+        return beats
+
+    bench.do_reset()
+    bench.source = outlier_decision
+    bench.noise = 0.05
+    bench.set_bias(0)
+    bench.run(200, state=IDLE, kp=20, ki=31, window=256)
+    bench.run((LOCK_WAIT + 500) * per_beat, state=TRACK, master=0, pairs=0xF)
+    while len(bench.lines) < cycles:
+        length = rng.choice([1, 1, 2, rng.randint(1, CLOSED_RUN - 2), CLOSED_RUN - 2,
+                             CLOSED_RUN - 1, rng.randint(CLOSED_RUN, CLOSED_RUN + 4)])
+        burst[0] = length
+        bench.run((length + 1) * per_beat)
+        gap = LOCK_WAIT + 300 if length + 1 >= CLOSED_RUN else rng.randint(20, 800)
+        bench.run(gap * per_beat)
+
+
 WAIT_BEATS = LOCK_WAIT
 
 
 CASES = {"unit": case_unit, "gain": case_gain, "lock": case_lock, "sat": case_sat, "modes": case_modes,
-         "integral": case_integral, "restart": case_restart, "mse": case_mse}
+         "integral": case_integral, "restart": case_restart, "mse": case_mse, "retry": case_retry,
+         "outlier": case_outlier}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True,
-                        help="unit, lock, sat, modes, integral, restart, mse or gain, then _400 or _200")
+                        help="unit, lock, sat, modes, integral, restart, mse, gain or retry, then _400 or _200")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--cycles", type=int, default=60000)
     parser.add_argument("--thp", type=int, default=0)

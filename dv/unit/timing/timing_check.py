@@ -29,10 +29,10 @@ def read_trace(path):
                 continue
             if words[0] == "E":
                 return header, rows, True
-            if words[0] != "T" or len(words) != 22:
+            if words[0] != "T" or len(words) != 27:
                 raise SystemExit(f"{path}: bad trace line: {line.strip()}")
-            values = [int(w, 16) for w in words[1:21]]
-            rows.append((values, None if words[21] == "-" else int(words[21])))
+            values = [int(w, 16) for w in words[1:26]]
+            rows.append((values, None if words[26] == "-" else int(words[26])))
     return header, rows, False
 
 
@@ -42,22 +42,23 @@ def compare(header, rows, limit=20):
     outputs = []
     for cycle, (values, _) in enumerate(rows):
         (reset, valid, state, master, pairs, kp, ki, code, window, decision, level, gear, gain,
-         lock_mse, mse, phase, lock, lost, ovf, settled) = values
+         lock_mse, mse, acq_limit, block, lock_restart, phase, lock, lost, ovf, settled, want, retries) = values
         inputs = Inputs(reset=reset, master=master, pairs=pairs, kp=kp, ki=ki, code=code,
                         window=window, state=state, slc_valid=valid, decision=decision,
-                        level=level, gear=gear, gain_gears=gain, lock_mse=lock_mse, mse=mse)
+                        level=level, gear=gear, gain_gears=gain, lock_mse=lock_mse, mse=mse,
+                        acq_limit=acq_limit, retry_block=block, lock_restart=lock_restart)
         try:
             expect = ref.step(inputs)
         except UndefinedDetector as error:
             raise SystemExit(f"FAIL: stimulus error, {error}")
-        got = (phase, lock, lost, ovf, settled)
-        want = (expect.phase_code, expect.lock, expect.lost, expect.ovf, expect.settled)
+        got = (phase, lock, lost, ovf, settled, want, retries)
+        expected = (expect.phase_code, expect.lock, expect.lost, expect.ovf, expect.settled,
+                    expect.retry_want, expect.retries)
         outputs.append(got)
-        if got != want and len(errors) < limit:
-            errors.append(f"cycle {cycle}: phase_code {phase} lock {lock} lost {lost} ovf {ovf} "
-                          f"settled {settled}, expected {want[0]} {want[1]} {want[2]} {want[3]} "
-                          f"{want[4]}")
-        elif got != want:
+        if got != expected and len(errors) < limit:
+            errors.append(f"cycle {cycle}: phase_code, lock, lost, ovf, settled, retry wanted, retries "
+                          f"{got}, expected {expected}")
+        elif got != expected:
             errors.append(None)
     return ref.stats, errors, outputs
 

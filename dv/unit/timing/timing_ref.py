@@ -19,6 +19,7 @@ LEAK = sec("TIMING_LOCK_LEAK")
 WAIT = sec("TIMING_LOCK_WAIT")
 GATE = sec("TIMING_GATE")
 FREQ_LIMIT = sec("TIMING_LOCK_FREQ")
+CLOSED_RUN = sec("TIMING_CLOSED_RUN")
 UPDATE = sec("TIMING_UPDATE")
 PAIRS_READ = sec("TIMING_PAIRS_READ")
 LAT = sec("LAT_CYCLES")
@@ -27,6 +28,8 @@ TRACK = sec("ST_TRACK")
 IDLE = sec("ST_IDLE")
 INIT = sec("ST_INIT")
 MSE_W = sec("MSE_W")
+TRIES_MAX = (1 << sec("ACQ_LIMIT_W")) - 1
+RETRIES_MAX = (1 << sec("ACQ_RETRIES_W")) - 1
 
 ACC_MOD = 1 << ACC_W
 FRAC_W = ACC_W - PHASE_W
@@ -82,6 +85,9 @@ class Inputs:
     gain_gears: int = 0  # GEAR_LEN_1.GAIN_GEARS
     lock_mse: int = 0    # LOCK_MSE.THRESH
     mse: int = 0         # MSE_p of every pair, PAIRS x MSE_W
+    acq_limit: int = 0   # ACQ_TRY.LIMIT
+    retry_block: int = 1  # the sequencer holds a wanted retry back
+    lock_restart: int = 0  # the TRACK before ended by the lock count
 
 
 @dataclass
@@ -91,6 +97,8 @@ class Outputs:
     lost: int
     ovf: int
     settled: int
+    retry_want: int = 0
+    retries: int = 0
 
 
 class UndefinedDetector(Exception):
@@ -110,11 +118,13 @@ class TimingRef:
         self.states = [None] * SLICE_DELAY    # train_state of the last cycles
         self.clear_all()
         self.phase = 0
+        self.retries = 0
         self.stats = {"taken": 0, "closed": 0, "closed_track": 0, "lock_rise": 0, "lost": 0,
                       "ovf": 0, "wrap": 0, "master_load": 0, "undefined": 0, "slewing": 0,
                       "outside": 0, "settled": 0, "sliced_before": 0, "settling": 0,
                       "mse_held": 0, "mse_restart": 0, "half_move": 0, "gain_closed": 0,
-                      "acquired": 0}
+                      "shut_locked": 0, "acquired": 0, "retry_move": 0, "retry_deadline": 0,
+                      "retry_held": 0, "lock_move": 0, "retries_full": 0}
 
     def clear_all(self):
         self.integrator = 0
@@ -125,10 +135,13 @@ class TimingRef:
         self.lost = 0
         self.ovf = 0
         self.open_count = 0
+        self.shut_run = 0
         self.settled = 0
+        self.move = 0
+        self.tries = 0
 
     def outputs(self):
-        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.settled)
+        return Outputs(self.phase >> FRAC_W, self.lock, self.lost, self.ovf, self.settled, 0, self.retries)
 
     # Detector
     def _beat_terms(self, inputs, level):
@@ -163,6 +176,7 @@ class TimingRef:
         self.states = self.states[1:] + [None if inputs.reset else inputs.state]
         if inputs.reset:
             self.phase = 0
+            self.retries = 0
             self.clear_all()
             self.history = None
             self.beats = []
@@ -194,8 +208,12 @@ class TimingRef:
         # In EQUALIZE a decision sliced on PAM16, before the state came, is closed,
         # and so is every decision in the gain gears
         gain_gear = inputs.state == EQUALIZE and inputs.gear < inputs.gain_gears
-        closed = run and bool(arriving) and (not arriving[0]["open"] or (
+        shut = run and bool(arriving) and (not arriving[0]["open"] or (
             inputs.state == EQUALIZE and sliced != EQUALIZE) or gain_gear)
+        # In TRACK a closed eye counts only once it ends a run of CLOSED_RUN
+        run_long = self.shut_run == CLOSED_RUN - 1
+        closed = shut and (inputs.state != TRACK or run_long)
+        self.stats["shut_locked"] += int(shut and not closed and self.lock)
         gated = inputs.state == EQUALIZE and closed
         judge = run and bool(arriving) and not gated
         # In EQUALIZE a live hold keeps the phase for WAIT open eyes in a row, but not S and C
@@ -220,11 +238,22 @@ class TimingRef:
         self.stats["slewing"] += int(run and self.count == WAIT and inside and not steady)
         self.stats["mse_held"] += int(run and self.count == WAIT and inside and steady and not small_error)
 
+        # Acquisition retry, judged on the registers of this cycle
+        attempt = run and inputs.state == EQUALIZE
+        moved_half = abs(self.move) >= ACC_MOD // 2
+        deadline = inputs.acq_limit != 0 and self.tries >= inputs.acq_limit and not self.settled
+        want = int(attempt and (moved_half or deadline))
+        out.retry_want = want
+        retry = want and not inputs.retry_block
+        self.stats["retry_move"] += int(retry and moved_half)
+        self.stats["retry_deadline"] += int(retry and deadline and not moved_half)
+        self.stats["retry_held"] += int(want and not retry)
+
         phase = self.phase
         integrator, term, average, count, ovf = self.integrator, self.term, self.average, self.count, 0
-        open_count = self.open_count
+        open_count, shut_run = self.open_count, self.shut_run
         if not run:
-            integrator = term = average = count = open_count = 0
+            integrator = term = average = count = open_count = shut_run = 0
         elif judge:
             beat = arriving[0]
             if beat["z"] is None:
@@ -251,12 +280,37 @@ class TimingRef:
             count = 0
         if run and arriving:
             open_count = 0 if closed else min(self.open_count + 1, WAIT)
+            shut_run = min(self.shut_run + 1, CLOSED_RUN - 1) if shut else 0
         settled = int(run and (self.settled or take or full))
         self.stats["settled"] += int(settled and not self.settled)
-        if not inputs.master and inputs.state in (INIT, IDLE) and state_before == EQUALIZE:
-            # a slave whose EQUALIZE ended in a restart moves by half a symbol
+
+        # M sums the proportional steps of the attempt as signed numbers, A its decisions
+        move, tries = self.move, self.tries
+        if attempt:
+            if judge and take:
+                move = min(max(move + signed(arriving[0]["prop"], ACC_W), -ACC_MOD), ACC_MOD)
+            if arriving:
+                tries = min(tries + 1, TRIES_MAX)
+        else:
+            move = tries = 0
+
+        if not inputs.master and inputs.state in (INIT, IDLE) and (state_before == EQUALIZE or inputs.lock_restart):
+            # a slave whose EQUALIZE ended in a restart, or whose TRACK ended by the lock count,
+            # moves by half a symbol
             phase = (phase + ACC_MOD // 2) % ACC_MOD
             self.stats["half_move"] += 1
+            self.stats["lock_move"] += int(state_before != EQUALIZE)
+        if retry:
+            # half a symbol from where the proportional steps would have left the phase
+            phase = (self.phase - self.move + ACC_MOD // 2) % ACC_MOD
+            integrator = term = average = count = open_count = ovf = settled = 0
+            lock_next = lost_next = 0
+            move = tries = 0
+            self.retries = min(self.retries + 1, RETRIES_MAX)
+            self.stats["retries_full"] += int(self.retries == RETRIES_MAX)
+        if inputs.state == INIT:
+            self.retries = 0
+        self.move, self.tries = move, tries
         if inputs.master:
             phase = inputs.code << FRAC_W
             self.stats["master_load"] += 1
@@ -267,6 +321,6 @@ class TimingRef:
         self.phase, self.integrator, self.term = phase, integrator, term
         self.average, self.count, self.ovf = average, count, ovf
         self.lock, self.lost = lock_next, lost_next
-        self.open_count, self.settled = open_count, settled
+        self.open_count, self.shut_run, self.settled = open_count, shut_run, settled
         self.cycle += 1
         return out

@@ -34,6 +34,7 @@ module tb_train;
   reg                          cmd_halt = 1'b0;
   reg                          swap_pending = 1'b0;
   reg                          timing_lock = 1'b0;
+  reg                          acq_retry_want = 1'b0;
   reg                          ing_valid = 1'b0;
   reg  [PAIRS*`SEC_TRIM_W-1:0] ing_sample = '0;
   reg                          res_valid = 1'b0;
@@ -49,6 +50,8 @@ module tb_train;
   wire                         diverge;
   wire                         train_done;
   wire                         retrain_req;
+  wire                         acq_retry;
+  wire                         lock_restart;
   wire [ PAIRS*`SEC_SNR_W-1:0] snr;
   wire [ PAIRS*`SEC_MSE_W-1:0] mse;
 
@@ -75,6 +78,7 @@ module tb_train;
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
       .timing_lock     (timing_lock),
+      .acq_retry_want  (acq_retry_want),
       .ing_valid       (ing_valid),
       .ing_sample      (ing_sample),
       .res_valid       (res_valid),
@@ -90,6 +94,8 @@ module tb_train;
       .diverge         (diverge),
       .train_done      (train_done),
       .retrain_req     (retrain_req),
+      .acq_retry       (acq_retry),
+      .lock_restart    (lock_restart),
       .snr             (snr),
       .mse             (mse)
   );
@@ -99,7 +105,7 @@ module tb_train;
   wire    [   PAIRS*POWER_W-1:0] res_power = dut.res_power;
 
   // Expected values of the current cycle
-  reg     [                12:0] expect_flags;
+  reg     [                14:0] expect_flags;
   reg     [PAIRS*`SEC_MSE_W-1:0] expect_mse;
   reg     [PAIRS*`SEC_SNR_W-1:0] expect_snr;
   reg     [   PAIRS*POWER_W-1:0] expect_raw;
@@ -126,8 +132,10 @@ module tb_train;
   endtask
 
   task automatic compare;
-    reg [12:0] got;
+    reg [14:0] got;
     got = {
+      lock_restart,
+      acq_retry,
       1'b1,
       train_done,
       diverge,
@@ -143,7 +151,7 @@ module tb_train;
     events   = events + (train_done | diverge | train_fail | retrain_req | init_start);
     if (got !== expect_flags)
       fail($sformatf(
-           "state %0d gear %0d busy %b start %b retrain %b fail %b diverge %b done %b, expected %0d %0d %b %b %b %b %b %b",
+           "state %0d gear %0d busy %b start %b retrain %b fail %b diverge %b done %b retry %b lock restart %b, expected %0d %0d %b %b %b %b %b %b %b %b",
            train_state,
            train_gear,
            init_busy,
@@ -152,6 +160,8 @@ module tb_train;
            train_fail,
            diverge,
            train_done,
+           acq_retry,
+           lock_restart,
            expect_flags[2:0],
            expect_flags[5:3],
            expect_flags[6],
@@ -159,7 +169,9 @@ module tb_train;
            expect_flags[8],
            expect_flags[9],
            expect_flags[10],
-           expect_flags[11]
+           expect_flags[11],
+           expect_flags[13],
+           expect_flags[14]
            ));
     if (mse !== expect_mse) fail($sformatf("mse %h, expected %h", mse, expect_mse));
     if (snr !== expect_snr) fail($sformatf("snr %h, expected %h", snr, expect_snr));
@@ -243,6 +255,7 @@ module tb_train;
       res_valid      = c_ctl[6];
       slc_valid      = c_ctl[7];
       timing_lock    = c_ctl[8];
+      acq_retry_want = c_ctl[9];
       #0.1;
       compare();
       cycle = cycle + 1;

@@ -70,6 +70,7 @@ module tb_train_exchange;
       .cmd_halt        (cmd_halt),
       .swap_pending    (swap_pending),
       .timing_lock     (1'b0),
+      .acq_retry_want  (1'b0),
       .ing_valid       (beat),
       .ing_sample      ({PAIRS{14'd200}}),
       .res_valid       (beat),
@@ -88,6 +89,8 @@ module tb_train_exchange;
       .exchange_pass   (exchange_pass),
       .set_ready       (set_ready),
       .set_ready_event (set_ready_event),
+      .acq_retry       (),
+      .lock_restart    (),
       .snr             (),
       .mse             ()
   );

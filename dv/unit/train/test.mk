@@ -9,7 +9,7 @@ TRAIN_PY     := dv/unit/train/train_case.py dv/unit/train/train_ref.py dv/model/
 TRAIN_RAND   := +verilator+rand+reset+2
 TRAIN_CASES  := unit_400 unit_200 roles_400 roles_200 checks_400 checks_200 diverge_400 \
                 diverge_200 rate_400 rate_200 swap_400 swap_200 corner_400 corner_200 \
-                reset_400 reset_200 floor_400 floor_200
+                reset_400 reset_200 floor_400 floor_200 retry_400 retry_200
 
 TESTS += train_lint $(addprefix train_,$(TRAIN_CASES)) train_small_unit_400
 
@@ -58,6 +58,10 @@ $(eval $(call TRAIN_TEST,reset_200,66))
 # Residuals and errors below the floor the averages had without fraction bits
 $(eval $(call TRAIN_TEST,floor_400,68))
 $(eval $(call TRAIN_TEST,floor_200,69))
+
+# Acquisition retries in EQUALIZE and the flag for the move after the lock count
+$(eval $(call TRAIN_TEST,retry_400,70))
+$(eval $(call TRAIN_TEST,retry_200,71))
 
 .PHONY: test-train_small_unit_400
 test-train_small_unit_400: $(TRAIN_DIR)/small/Vtb_train $(TRAIN_PY)

@@ -45,6 +45,8 @@ class Bench:
         self.halt_next = 0
         self.lock = 0
         self.lock_chance = None
+        # chance per cycle that the timing loop wants an acquisition retry
+        self.retry_chance = 0.0
         self.amp = {"raw": 3000, "res": 8, "err": 16}
         self.fixed = {}
         self.policy = None
@@ -112,6 +114,8 @@ class Bench:
             inp.timing_lock = self.lock
         else:
             inp.timing_lock = int(self.rng.random() < self.lock_chance)
+        if self.retry_chance:
+            inp.acq_retry_want = int(self.rng.random() < self.retry_chance)
         inp.ing_valid = self._stream(ING_LAT)
         inp.res_valid = self._stream(RES_LAT)
         inp.slc_valid = self._stream(SLC_LAT)
@@ -122,9 +126,14 @@ class Bench:
         inp.err = [self._value("err", ERR_W) if inp.slc_valid else self._garbage(ERR_W)
                    for _ in range(PAIRS)]
 
-        self._write(inp)
+        shown = self.ref.shown
         self._cover(inp)
         self.ref.step(self.cfg, inp)
+        self._write(inp, shown)
+        self.cover["acq_retry"] += self.ref.retry_now
+        self.cover["acq_retry_held"] += int(inp.acq_retry_want and shown.state == EQUALIZE
+                                            and not self.ref.retry_now)
+        self.cover["lock_restart"] += int(shown.lock_restart and shown.state in (INIT, IDLE))
         self.cycle += 1
 
     def run(self, cycles, **kwargs):
@@ -147,7 +156,7 @@ class Bench:
         self.run(cycles, reset=1)
 
     # Output
-    def _write(self, inp):
+    def _write(self, inp, shown):
         cfg_words = tuple(getattr(self.cfg, name) for name in CFG_FIELDS)
         if cfg_words != self.written_cfg:
             flags = (self.cfg.rate | self.cfg.master << 1 | self.cfg.auto_start << 2 |
@@ -160,14 +169,14 @@ class Bench:
             self.written_cfg = cfg_words
         ctl = (inp.reset | inp.sample_valid << 1 | inp.cmd_start << 2 | inp.cmd_halt << 3 |
                inp.swap_pending << 4 | inp.ing_valid << 5 | inp.res_valid << 6 |
-               inp.slc_valid << 7 | inp.timing_lock << 8)
+               inp.slc_valid << 7 | inp.timing_lock << 8 | inp.acq_retry_want << 9)
 
         # The first cycle shows registers from before the first reset
-        shown = self.ref.shown
         compare = int(self.cycle > 0)
         expect = (shown.state | shown.gear << 3 | shown.init_busy << 6 | shown.init_start << 7 |
                   shown.retrain_req << 8 | shown.train_fail << 9 | shown.diverge << 10 |
-                  shown.train_done << 11 | compare << 12)
+                  shown.train_done << 11 | compare << 12 | self.ref.retry_now << 13 |
+                  shown.lock_restart << 14)
         words = []
         for name, values, width in (("mse", shown.mse, 24), ("snr", shown.snr, 16),
                                     ("raw", shown.raw, POWER_W), ("res", shown.res, POWER_W)):
@@ -437,6 +446,57 @@ def case_lock_limit(bench):
     bench.set(lock_limit=50)
     until_unlocked(bench, 1, "at a lowered LOCK_LIMIT")
     bench.set(lock_limit=0)
+
+
+def case_retry(bench):
+    """A slave's acquisition retries in EQUALIZE restart its gears but not its
+    length, and wait while a swap runs, a restart is wanted or the state
+    changes. A retry wanted in other states does nothing. TRACK ends by the
+    lock count, and the flag for the half-symbol move is shown in the first
+    cycle of INIT or IDLE after it, also when a swap delays the restart or a
+    START replaces it."""
+    base(bench)
+    bench.set(equalize_len=3000, gear_len=20, lock_limit=60, master=0)
+    bench.lock = 1
+    for round_number in range(6):
+        bench.set(auto_retrain=round_number % 3 != 2)
+        bench.retry_chance = 0.0
+        bench.start()
+        bench.run(2)
+        bench.retry_chance = 0.002
+        bench.run_to_state(EQUALIZE)
+        # bursts of wanted retries, some under a swap
+        for _ in range(12):
+            bench.retry_chance = bench.rng.choice([0.002, 0.05, 0.5])
+            bench.swap = int(bench.rng.random() < 0.3)
+            bench.run(bench.rng.randint(20, 200))
+            if bench.ref.shown.state != EQUALIZE:
+                break
+        bench.swap = 0
+        bench.retry_chance = 0.02
+        bench.run_to_state(TRACK)
+        bench.run(100)
+        # lock lost for good: the lock count ends TRACK
+        bench.lock = 0
+        if round_number == 1:
+            bench.swap = 1
+            bench.run(150)
+            bench.swap = 0
+        elif round_number == 4:
+            bench.run_until(lambda s: bench.ref.lock_end, 2000, "lock count")
+            bench.start()
+        bench.run_until(lambda s: s.state in (INIT, IDLE), 2000, "restart after the lock count")
+        bench.run(20)
+        bench.lock = 1
+        if bench.ref.shown.state == IDLE:
+            bench.start()
+            bench.run(2)
+    # a HALT from TRACK moves nothing
+    bench.run_to_state(TRACK)
+    bench.halt()
+    bench.run(50)
+    bench.retry_chance = 0.0
+    bench.need("acq_retry", "acq_retry_held", "lock_restart", "EQUALIZE>TRACK", "gear:3")
 
 
 def case_rate(bench):
@@ -741,6 +801,7 @@ def case_floor(bench):
 
 
 CASES = {
+    "retry": case_retry,
     "floor": case_floor,
     "roles": case_roles,
     "checks": case_checks,

@@ -83,6 +83,7 @@ class Inputs:
     slc_valid: int = 0
     err: list = field(default_factory=lambda: [0] * PAIRS)
     timing_lock: int = 0
+    acq_retry_want: int = 0
 
 
 @dataclass
@@ -96,6 +97,7 @@ class Shown:
     train_fail: int = 0
     diverge: int = 0
     train_done: int = 0
+    lock_restart: int = 0
     mse: list = field(default_factory=lambda: [0] * PAIRS)
     snr: list = field(default_factory=lambda: [0] * PAIRS)
     raw: list = field(default_factory=lambda: [0] * PAIRS)
@@ -111,12 +113,17 @@ class TrainRef:
         self.init_len = sec("INIT_BEATS") + echo_taps + sec("FLUSH_EXTRA")
         self.shown = Shown()
         self.restart_reasons = []
+        # acq_retry of the cycle just stepped, which the sequencer drives straight from its inputs
+        self.retry_now = 0
         self._reset_state()
         self.reset_history = [True, True]
         self.mse_history = [[0] * PAIRS, [0] * PAIRS]
 
     def _reset_state(self):
         self.beats = 0
+        # beats since the phase or the last acquisition retry began, for the gear
+        self.gear_beats = 0
+        self.lock_end = False
         self.phase_first = True
         self.phase_gear_len = 0
         self.first_after_reset = True
@@ -217,6 +224,7 @@ class TrainRef:
         state = shown.state
         nxt = Shown()
 
+        self.retry_now = 0
         if inp.reset:
             self._reset_state()
             self.prev_rate = cfg.rate
@@ -242,6 +250,7 @@ class TrainRef:
         rate = (cfg.rate != self.prev_rate and state != IDLE and not self.deferred)
         self.prev_rate = cfg.rate
         wanted = fail or diverge or rate or self.deferred
+        deferred_before = self.deferred
         owe_fail = fail or self.owe_fail
         owe_diverge = diverge or self.owe_diverge
 
@@ -282,6 +291,15 @@ class TrainRef:
         nxt.init_busy = int(next_state == INIT)
         nxt.init_start = int(entry and next_state == INIT)
 
+        # A slave's acquisition retry, taken only in EQUALIZE with no state change,
+        # no restart wanted and no swap running
+        retry = bool(inp.acq_retry_want and state == EQUALIZE and not entry and not wanted
+                     and not inp.swap_pending)
+        self.retry_now = int(retry)
+        # the lock count reached its limit in this TRACK, until the first cycle after it
+        self.lock_end = state == TRACK and (self.lock_end or (unlocked and not deferred_before))
+        nxt.lock_restart = int(self.lock_end)
+
         # Phase beats and gear. L is the row's GEAR_LEN in the first cycle of
         # the phase, and gear g covers the beats L * (2^g - 1) up to L * (2^(g+1) - 1).
         if self.phase_first:
@@ -290,11 +308,18 @@ class TrainRef:
             self.phase_first = False
         if entry:
             self.beats = 0
+            self.gear_beats = 0
             self.phase_first = True
+            nxt.gear = 0
+        elif retry:
+            # the gears restart from the next beat, the phase length does not
+            self.beats += int(beat)
+            self.gear_beats = 0
             nxt.gear = 0
         elif beat:
             self.beats += 1
-            nxt.gear = self._gear_of(self.beats)
+            self.gear_beats += 1
+            nxt.gear = self._gear_of(self.gear_beats)
         else:
             nxt.gear = shown.gear
 
