@@ -72,6 +72,9 @@ PATH_AGGRESSOR = np.array([q for p in range(PAIRS) for q in AGGRESSORS[p]])
 UPDATE, HOLD = 0, 2
 # a hold that keeps the live value reads it before any landing of its cycle
 KEEP_READ = -1
+REG_ACQ_TRY = sec("REG_ACQ_TRY")
+ACQ_LIMIT_W = sec("ACQ_LIMIT_W")
+RETRY_NAMES = {"ffe", "dfe", "tfb"}
 
 
 def saturate_live(values):
@@ -295,6 +298,12 @@ class SegmentEngine:
         self.state_before = None
 
         self.timing = TimingLoop()
+        # a slave's acquisition retry: wanted in this cycle, and the cycle whose end clears the equalizers
+        self.retry_want = False
+        self.retry_saved = None
+        self.retry_clear_at = None
+        self.retry_cycles = []
+        self.timing_events = []
         self.loop_settled = False
         self.ffe_full_landed = None
         self.settled_changes = [(self.start, False)]
@@ -457,8 +466,12 @@ class SegmentEngine:
                 before = self._watched()
                 watch.changes.append((cycle, cause, before, seq.state, seq.gear, self.frozen(cycle)))
 
-        # landings at the end of this cycle, in precedence order
-        for _, action in sorted(self.landings.pop(cycle, ()), key=lambda item: item[0]):
+        # landings at the end of this cycle, in precedence order; the clear after a retry drops
+        # the FFE, DFE and training feedback updates that land with it
+        landing = self.landings.pop(cycle, ())
+        if self.retry_clear_at == cycle:
+            landing = [item for item in landing if not set(getattr(item[1], "names", ())) & RETRY_NAMES]
+        for _, action in sorted(landing, key=lambda item: item[0]):
             action()
             note(getattr(action, "label", "hold"))
         if seq.state == INIT:
@@ -466,6 +479,10 @@ class SegmentEngine:
         if self.init_at is not None:
             self._init_writes(cycle)
             note(f"INIT write of the INIT entered in cycle {self.init_entries[-1]}")
+        if self.retry_clear_at == cycle:
+            self._clear_receive()
+            self.retry_clear_at = None
+            note(f"equalizer clear of the retry in cycle {cycle - 1}")
         source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
         if seq.state in LOOP_STATES and not self.controls.ctrl("MASTER") and \
                 self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_settled):
@@ -505,6 +522,7 @@ class SegmentEngine:
         seq.armed = self.precoder_armed and bool(self.controls.field(sec("REG_LINK"), 0, 1))
         events = seq.advance(cycle, index >= 0, self.controls, halt, start, self.pending(cycle), rate_changed,
                              leak_shift)
+        self._timing_finish(cycle, state)
         for name, when in events:
             self.events.setdefault(when, []).append(sec("IRQ_" + name))
         self._link_end_of_cycle(cycle, state)
@@ -603,23 +621,39 @@ class SegmentEngine:
         selected = controls.field(sec("REG_TIMING_CFG"), 0, 4)
         threshold = controls.field(sec("REG_LOCK_MSE"), 0, 24)
         quiet = all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
+        attempt = running and self.seq.state == EQUALIZE
+        self.retry_want = self.timing.retry_wanted(attempt, controls.field(REG_ACQ_TRY, 0, ACQ_LIMIT_W))
+        self.retry_saved = self.timing.accumulator, self.timing.move
+        if self.seq.state == INIT:
+            self.timing.retries = 0
+        moved = self.seq.state in (INIT, IDLE) and (self.state_before == EQUALIZE or self.seq.lock_ended)
         lost, saturated = self.timing.end_of_cycle(
             running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
             controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
-            present, open_eye, self.seq.state == EQUALIZE and self._hold_live(), quiet,
-            self.seq.state in (INIT, IDLE) and self.state_before == EQUALIZE)
-        # settled(t + 1), which the first precursor hold follows
-        if self.timing.settled != self.loop_settled:
-            self.loop_settled = self.timing.settled
-            self.settled_changes.append((cycle + 1, self.loop_settled))
+            present, open_eye, self.seq.state == EQUALIZE and self._hold_live(), quiet, moved, attempt, b >= 0)
         self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
         if not running and master:
             # the master code reloads the whole loop state
             self.timing_known = True
-        if lost and self.timing_known:
-            self.events.setdefault(cycle + 2, []).append(sec("IRQ_LOCK_LOST"))
-        if saturated and self.timing_known:
-            self.events.setdefault(cycle + 2, []).append(sec("IRQ_OVF_TIMING"))
+        self.timing_events = [(bit, flag) for bit, flag in (("IRQ_LOCK_LOST", lost), ("IRQ_OVF_TIMING", saturated))]
+
+    def _timing_finish(self, cycle, state):
+        """A retry wanted in this cycle is taken if the state stays EQUALIZE and no swap runs, and then
+        replaces every loop update of the cycle. The loop's events and outputs follow."""
+        retry = self.retry_want and state == EQUALIZE and self.seq.state == EQUALIZE and not self.pending(cycle)
+        if retry:
+            self.timing.retry(*self.retry_saved)
+            self.seq.retry()
+            self.retry_clear_at = cycle + 1
+            self.retry_cycles.append(cycle)
+        for bit, flag in self.timing_events:
+            if flag and not retry and self.timing_known:
+                self.events.setdefault(cycle + 2, []).append(sec(bit))
+        self.timing_events = []
+        # settled(t + 1), which the first precursor hold follows
+        if self.timing.settled != self.loop_settled:
+            self.loop_settled = self.timing.settled
+            self.settled_changes.append((cycle + 1, self.loop_settled))
         code = self.timing.code if self.timing_known else None
         if code != self.phases[-1][1]:
             self.phases.append((cycle + 1, code))
@@ -808,7 +842,8 @@ class SegmentEngine:
         if self.timing_known:
             regs.phase_code = self.timing.code
             regs.lock = self.timing.lock
-        elif address == sec("REG_PHASE"):
+            regs.retries = self.timing.retries
+        elif address in (sec("REG_PHASE"), REG_ACQ_TRY):
             values.add(None)
             return
         elif address == sec("REG_STATUS"):
@@ -834,24 +869,28 @@ class SegmentEngine:
             return
         if group == 0:
             self.echo_before_init[self.init_at] = self.live.values["echo"] >> GUARD, self.live.known["echo"].copy()
-            ffe = np.zeros_like(self.live.values["ffe"])
-            ffe[self.pre] = int(sign_extend(self.controls.field(REG_FFE_INIT, 0, COEF_W), COEF_W)) << GUARD
-            self.live.values["ffe"] = ffe
-            self.live.known["ffe"][...] = True
-            self.live.values["dfe"][...] = 0
-            self.live.known["dfe"][...] = True
-            self._changed("ffe")
-            self._changed("dfe")
-            if self.build.thp:
-                self.live.values["tfb"][...] = 0
-                self.live.known["tfb"][...] = True
-                self._changed("tfb")
+            self._clear_receive()
         for name in ("echo", "next", "fext"):
             self.live.values[name][group::GROUPS] = 0
             self.live.known[name][group::GROUPS] = True
             self._changed(name)
         if group == GROUPS - 1:
             self.init_at = None
+
+    def _clear_receive(self):
+        """FFE to FFE_INIT.VALUE at the main tap, DFE and training feedback to zero, guard bits zero."""
+        ffe = np.zeros_like(self.live.values["ffe"])
+        ffe[self.pre] = int(sign_extend(self.controls.field(REG_FFE_INIT, 0, COEF_W), COEF_W)) << GUARD
+        self.live.values["ffe"] = ffe
+        self.live.known["ffe"][...] = True
+        self.live.values["dfe"][...] = 0
+        self.live.known["dfe"][...] = True
+        self._changed("ffe")
+        self._changed("dfe")
+        if self.build.thp:
+            self.live.values["tfb"][...] = 0
+            self.live.known["tfb"][...] = True
+            self._changed("tfb")
 
     def _hold_read(self):
         tap = self.pre - 1

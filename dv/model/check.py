@@ -126,9 +126,11 @@ class Run:
         self.problems = []
         self.irq_points = []
         self.open_events = 0
+        self.loop_open = 0
         self.segment_writes = [[] for _ in self.schedule.segments]
         self.timeline = []
         self.retrain = []
+        self.acq_retries = []
         self.phases = []
         self.packets = []
         self.captures = []
@@ -399,6 +401,7 @@ class Run:
                     self.regs.shadow.forget(["thp"])
             self.timeline += [(c, s) for c, s in engine.timeline if c <= self.trace.end]
             self.retrain += [c for c in engine.retrain if c <= self.trace.end]
+            self.acq_retries += [c for c in engine.retry_cycles if c <= self.trace.end]
             self.phases += [(c, code) for c, code in engine.phases if c <= self.trace.end]
             self.packets += engine.packets()
             self.captures += engine.captures
@@ -433,6 +436,11 @@ class Run:
                 self.open_events |= 1 << sec("IRQ_OVF_INGRESS")
         for name in engine.overflows:
             self.open_events |= 1 << sec("IRQ_" + name)
+        # The engine raises no loop event once a decision the loop took is
+        # unknown to it (a THP slave over a rate change), so the bits are left open
+        if any(code is None for _, code in engine.phases):
+            self.loop_open = 1 << sec("IRQ_LOCK_LOST") | 1 << sec("IRQ_OVF_TIMING")
+            self.open_events |= self.loop_open
         state = self.states[number]
         config_cycles = [c for c, _ in state.config]
         beats = segment.beats
@@ -619,6 +627,8 @@ def compare_reads(run):
         mask = compared_mask(address)
         if mask is None or response != OKAY:
             continue
+        if address == sec("REG_IRQ_STATUS"):
+            mask &= ~run.loop_open
         values = run.samples.get(read["id"])
         if not values or None in values:
             open_words += 1
@@ -784,6 +794,10 @@ def check(trace, build, flush_from=None, out=sys.stdout, watch=None):
           f"{summary['txdac']} txdac beats, {summary['txdac_checked']} values checked; "
           f"{len(run.swaps)} swaps; {irq_note}; {state_note}; {phase_note}; {read_note}; {response_note}; "
           f"{packet_note}", file=out)
+    if run.acq_retries:
+        shown = ", ".join(str(c) for c in run.acq_retries[:16])
+        print(f"{len(run.acq_retries)} acquisition retries, in cycles {shown}"
+              f"{' and more' if len(run.acq_retries) > 16 else ''}", file=out)
     if watch is not None:
         watch.report(run, out)
     return not problems, run

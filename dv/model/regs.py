@@ -23,9 +23,10 @@ GAIN_GEARS_RESET = sec("GEAR_LEN_1_RESET") >> GAIN_GEARS_LSB & 7
 CANCEL_CHECK_RESET = 0x07
 MSE_EQ_THRESH_RESET = 0x00C000
 # DFE build, THP build
-MSE_DIV_THRESH_RESET = (0x010000, 0x004C00)
+MSE_DIV_THRESH_RESET = (0x002600, 0x002600)
 LOCK_LIMIT_RESET = 0x08000
-LOCK_MSE_RESET = (0x008000, 0x004C00)
+LOCK_MSE_RESET = (0x002600, 0x002600)
+ACQ_LIMIT_RESET = 0x00000
 MSE_LEAK_RESET = 0xA
 FFE_HOLD_RESET = 0
 FFE_HOLD_RATIO_RESET = 0xF0
@@ -157,6 +158,9 @@ def _fields(build):
         ("PHASE", sec("REG_PHASE"), "CODE", sec("PHASE_W") - 1, 0, "RO", 0),
         ("LOCK_LIMIT", sec("REG_LOCK_LIMIT"), "LEN", 19, 0, "RW", LOCK_LIMIT_RESET),
         ("LOCK_MSE", sec("REG_LOCK_MSE"), "THRESH", 23, 0, "RW", LOCK_MSE_RESET[1 if build.thp else 0]),
+        ("ACQ_TRY", sec("REG_ACQ_TRY"), "LIMIT", sec("ACQ_LIMIT_W") - 1, 0, "RW", ACQ_LIMIT_RESET),
+        ("ACQ_TRY", sec("REG_ACQ_TRY"), "RETRIES", sec("ACQ_RETRIES_LSB") + sec("ACQ_RETRIES_W") - 1,
+         sec("ACQ_RETRIES_LSB"), "RO", 0),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "FIRST", 8, 0, "RW", 0),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "COUNT", 24, 16, "RW", build.echo_taps),
         ("CAPTURE_CFG", sec("REG_CAPTURE_CFG"), "PAIR", 29, 28, "RW", 0),
@@ -226,6 +230,7 @@ class RegisterFile:
         self.snr_mse = None
         self.phase_code = 0
         self.lock = False
+        self.retries = 0
 
     def get(self, register, name):
         for item in self.fields:
@@ -258,6 +263,8 @@ class RegisterFile:
                 word |= self.train_state << sec("STAT_STATE_LSB")
             elif address == sec("REG_PHASE"):
                 word = self.phase_code
+            elif address == sec("REG_ACQ_TRY"):
+                word |= self.retries << sec("ACQ_RETRIES_LSB")
             elif sec("REG_MSE0") <= address < sec("REG_MSE0") + PAIRS:
                 word = mse_code(self.mse[address - sec("REG_MSE0")])
             elif sec("REG_SNR0") <= address < sec("REG_SNR0") + PAIRS:

@@ -593,7 +593,7 @@ def capture_init_case(out):
 
 def timing_loop_case(out):
     """The timing loop's detector, filter and lock against figures worked out by hand."""
-    from .timing import TimingLoop, detector
+    from .timing import CLOSED_RUN, TimingLoop, detector
 
     # the example of the specification: pair 0 adds 64
     z = detector(0b0001, [832, 0, 0, 0], [3, 0, 0, 0], [3, 0, 0, 0], [-5 * 256 - 128, 0, 0, 0], [-5, 0, 0, 0],
@@ -653,15 +653,29 @@ def timing_loop_case(out):
     for _ in range(10):
         loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
     loop.end_of_cycle(True, False, 0, 256, 1000, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 11 and loop.integrator == 1000,
+           "a closed eye in TRACK must count as open until a run and still move the loop")
+    for _ in range(CLOSED_RUN - 2):
+        loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 10 + CLOSED_RUN - 1, "a run one short of CLOSED_RUN cleared the count")
+    loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
     expect(loop.count == 0 and loop.integrator == 1000,
-           "a closed eye in TRACK must clear the count and still move the loop")
+           "the closed eye that ends a run of CLOSED_RUN must clear the count and still move the loop")
+    loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 0, "a closed eye past the run must clear the count")
+    loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
+    loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
+    expect(loop.count == 2, "an open eye must end the run")
     loop = TimingLoop()
     for _ in range(4097):
         loop.end_of_cycle(True, False, 0, 256, 0, 8, 16)
     expect(loop.lock, "no lock after the wait")
+    for _ in range(CLOSED_RUN - 1):
+        lost, _ = loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
+        expect(loop.lock and not lost, "a short run of closed eyes in TRACK dropped lock")
     loop.end_of_cycle(True, False, 0, 256, 0, 8, 16, present=True, open_eye=False)
     lost, _ = loop.end_of_cycle(True, False, 0, 256, None)
-    expect(not loop.lock and lost, "a closed eye in TRACK must drop lock with lock_lost two cycles on")
+    expect(not loop.lock and lost, "a run of CLOSED_RUN closed eyes in TRACK must drop lock with lock_lost two cycles on")
 
     # Q low drops lock with lock_lost and restarts the wait
     loop = TimingLoop()

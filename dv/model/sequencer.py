@@ -108,6 +108,8 @@ class Sequencer:
         self.state = IDLE
         self.gear = 0
         self.phase_beats = 0
+        # beats since the phase, or a slave's acquisition retry, began
+        self.gear_beats = 0
         self.gear_length = 0
         self.phase_first = True
         self.first_cycle = True
@@ -121,6 +123,9 @@ class Sequencer:
         self.mse_count = 0
         self.divergence = [0] * PAIRS
         self.unlocked = 0
+        # the lock count reached LOCK_LIMIT in this cycle, and in the TRACK shown now
+        self.lock_over = False
+        self.lock_ended = False
         self.pending_samples = {}
         self.init_entry = None
         self.retrain_next = False
@@ -130,6 +135,11 @@ class Sequencer:
         # and the end of EXCHANGE into TRACK that starts our armed swap
         self.armed = False
         self.exchange_pass = False
+
+    def retry(self):
+        """A slave's acquisition retry at the end of this cycle: the gears restart, the phase length does not."""
+        self.gear = 0
+        self.gear_beats = 0
 
     # monitors
 
@@ -168,6 +178,7 @@ class Sequencer:
             return
         if limit and self.unlocked + 1 >= limit:
             self.diverged = True
+            self.lock_over = True
         self.unlocked = min(self.unlocked + 1, UNLOCKED_MAX)
 
     def _land_samples(self, cycle, shift):
@@ -246,7 +257,8 @@ class Sequencer:
         if beat:
             number = self.phase_beats
             self.phase_beats += 1
-            next_gear = gear_of(number + 1, self.gear_length)
+            self.gear_beats += 1
+            next_gear = gear_of(self.gear_beats, self.gear_length)
             length = self._length(controls)
             phase_end = not waiting and length is not None and number + 1 >= length
 
@@ -264,6 +276,8 @@ class Sequencer:
                 due = cause
         if self.restart_waiting is not None:
             phase_end = False
+        self.lock_ended = state == TRACK and (self.lock_ended or self.lock_over and not waiting)
+        self.lock_over = False
         self.diverged = False
 
         enter_init = False
@@ -309,6 +323,7 @@ class Sequencer:
             self.init_entry = cycle + 1
         if enter_init or anew or next_state != state:
             self.phase_beats = 0
+            self.gear_beats = 0
             self.phase_first = True
             next_gear = 0
         if state == TRACK and next_state != TRACK:
