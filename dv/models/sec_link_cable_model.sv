@@ -48,6 +48,8 @@ module sec_link_cable_model #(
     end
   end
 
+  // The phases pick far-end and FEXT responses only. Echo and NEXT are
+  // symbol-spaced and stay where they are when a master moves its ADC phase.
   sec_cable_model #(
       .MAX_IL_TAPS  (MAX_IL_TAPS),
       .MAX_ECHO_TAPS(MAX_ECHO_TAPS),

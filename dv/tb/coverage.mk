@@ -38,7 +38,8 @@ override VERILATOR := $(COV_PLAIN) $(COV_FLAGS)
 
 # The full-size and linked-port top builds stay plain because they are the
 # slowest builds and the reduced builds elaborate the same code.
-$(BUILD)/tb/full/Vsec_tb $(BUILD)/link/obj/Vsec_tb_link $(BUILD)/link/thp/Vsec_tb_link: override VERILATOR := $(COV_PLAIN)
+$(BUILD)/tb/full/Vsec_tb $(BUILD)/tb/thp_full/Vsec_tb $(BUILD)/link/obj/Vsec_tb_link \
+    $(BUILD)/link/thp/Vsec_tb_link: override VERILATOR := $(COV_PLAIN)
 
 $(BUILD)/tb/small/Vsec_tb $(BUILD)/tb/thp_small/Vsec_tb: dv/coverage/sec_cover_points.sv \
     dv/coverage/sec_cov_finish.cpp $(COV_CONFIG)

@@ -1,7 +1,7 @@
 # Interrupt, counter and retrain tests on the small DFE testbench
 
 TOP_TESTS_IRQ := top_irq_events top_irq_overflow top_irq_timing top_counters \
-                 top_bad_set_retrain top_rate_change_retrain top_rate_change_abrupt
+                 top_bad_set_retrain
 TESTS += $(TOP_TESTS_IRQ)
 
 # This fragment is read before dv/tb/test.mk, so TB_OUT and the build rule

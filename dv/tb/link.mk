@@ -34,7 +34,7 @@ LINK_SMALL   := -GECHO_TAPS=64 -GNEXT_TAPS=32
 define link_build
 $(LINK_OUT)/$(1)/Vsec_tb_link: $(LINK_SOURCES) $(LINK_INCLUDES) $(LINK_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(LINK_FLAGS) $(2) --Mdir $$(@D) -o Vsec_tb_link -f rtl/sec_dfe.f -f rtl/checkers.f \
+	$$(VERILATOR) $(LINK_FLAGS) $(2) --Mdir $$(@D) -o Vsec_tb_link -f rtl/sec_dfe.f -f rtl/checkers.f \
 	    $(LINK_SOURCES)
 endef
 $(eval $(call link_build,obj,$(LINK_SMALL)))
@@ -102,6 +102,46 @@ $(addprefix test-,$(TOP_TESTS_LINK_THP)): test-%:
 	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
 	done; exit $$status
 
+# The short cable at 400 MBd with the round trip a fraction of a symbol over
+# whole symbols, so that the master samples the slave's symbols at the MMSE
+# solver's worst phase (_worst) and at a phase halfway between it and the
+# best in SNR (_between), both from the slave's usual start. Each run prints
+# the MMSE SNR at the master's phase from its own output, and fails if that
+# phase is not the one the test is named for.
+TOP_TESTS_LINK_TRIP := top_link_trip_worst top_link_trip_between
+TESTS += $(TOP_TESTS_LINK_TRIP)
+link_args_top_link_trip_worst   := +test=top_link_short_400 +round_trip_codes=77
+link_args_top_link_trip_between := +test=top_link_short_400 +round_trip_codes=44
+link_expect_top_link_trip_worst   := worst
+link_expect_top_link_trip_between := between
+
+.PHONY: $(addprefix test-,$(TOP_TESTS_LINK_TRIP))
+$(addprefix test-,$(TOP_TESTS_LINK_TRIP)): test-%:
+	@mkdir -p $(LINK_OUT)
+	@flock $(LINK_OUT)/obj.lock $(MAKE) --no-print-directory $(LINK_OUT)/obj/Vsec_tb_link
+	@rm -f $(LINK_OUT)/$*_master.trace $(LINK_OUT)/$*_slave.trace $(LINK_OUT)/$*.out
+	cd $(LINK_OUT) && $(abspath $(LINK_OUT))/obj/Vsec_tb_link $(call link_args,$*) +trace_name=$* \
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(TB_ARGS) 2>&1 | tee $*.out; \
+	    status=$${PIPESTATUS[0]}; cd $(CURDIR) && \
+	    { $(PYTHON) dv/tb/link_phase_snr.py --expect $(link_expect_$*) $(LINK_OUT)/$*.out || status=1; }; \
+	    exit $$status
+	@for port in master slave; do \
+	    test -s $(LINK_OUT)/$*_$$port.trace || { echo "$*: no $$port trace written"; exit 1; }; \
+	done
+	@status=0; for port in master slave; do \
+	    echo "$(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace"; \
+	    $(PYTHON) -m dv.model.check $(LINK_OUT)/$*_$$port.trace || status=1; \
+	done; exit $$status
+
+# Runs that add nothing over a shorter one in make test: the short cable and
+# the early start at 200 MBd (short at 400, early at 400 and the mid cable at
+# 200 are run), -100 ppm at 200 MBd (+100 ppm at 200 and -100 ppm at 400 are
+# run) and the round trip between the best and the worst fraction. Each still
+# runs by name and is a case of make link-sweep.
+TOP_TESTS_LINK_SWEPT := top_link_short_200 top_link_early_200 top_link_ppm_m100_200 \
+                        top_link_thp_short_200 top_link_thp_ppm_m100_200 top_link_trip_between
+TESTS := $(filter-out $(TOP_TESTS_LINK_SWEPT),$(TESTS))
+
 # The full-size link run on to 50,000 master TRACK beats, its live echo and
 # NEXT sets read back over MM at the end and their cancellation per pair
 # judged against the cable model, outside make test
@@ -115,18 +155,29 @@ startup-rtl-full:
 	    TB_ARGS="+coef_file=$(abspath $(LINK_COEF_FILE)) +coef_track=50000"
 	$(PYTHON) -m dv.model.link_cancel $(LINK_COEF_FILE)
 
-# Start-phase sweep outside make test: the slave's start offset in codes over
-# both builds, mid cable, both rates, in parallel
-SWEEP_OFFSETS    ?= -56 -48 -40 -32 -24 -16 -8 0 8 16 24 32 40 48 56 64
-SWEEP_JOBS       ?= 4
-SWEEP_CHECK_JOBS ?= 2
-SWEEP_PPM        ?= 0
+# Start-phase and round-trip sweep outside make test, over both builds, the
+# three cables and both rates, in parallel. By default every offset runs at
+# round trip 0 and every round trip at offset 0 (276 cases). SWEEP_PRODUCT=1
+# runs every pair of the two (1,536 cases).
+SWEEP_OFFSETS     ?= -56 -48 -40 -32 -24 -16 -8 0 8 16 24 32 40 48 56 64
+SWEEP_ROUND_TRIPS ?= 0 16 32 48 64 80 96 112
+SWEEP_CABLES      ?= short mid long
+SWEEP_RATES       ?= 400 200
+SWEEP_BUILDS      ?= dfe thp
+SWEEP_PRODUCT     ?= 0
+SWEEP_JOBS        ?= 4
+SWEEP_CHECK_JOBS  ?= 2
+SWEEP_PPM         ?= 0
 
 .PHONY: link-sweep
 link-sweep:
 	@mkdir -p $(LINK_OUT)
-	@flock $(LINK_OUT)/obj.lock $(MAKE) --no-print-directory $(LINK_OUT)/obj/Vsec_tb_link
-	@flock $(LINK_OUT)/thp.lock $(MAKE) --no-print-directory $(LINK_OUT)/thp/Vsec_tb_link
+	$(if $(filter dfe,$(SWEEP_BUILDS)),@flock $(LINK_OUT)/obj.lock $(MAKE) --no-print-directory \
+	    $(LINK_OUT)/obj/Vsec_tb_link)
+	$(if $(filter thp,$(SWEEP_BUILDS)),@flock $(LINK_OUT)/thp.lock $(MAKE) --no-print-directory \
+	    $(LINK_OUT)/thp/Vsec_tb_link)
 	@$(PYTHON) dv/tb/link_sweep.py --out $(LINK_OUT)/sweep --dfe $(LINK_OUT)/obj/Vsec_tb_link \
 	    --thp $(LINK_OUT)/thp/Vsec_tb_link --cases dv/tests/cases --offsets "$(SWEEP_OFFSETS)" \
-	    --ppm $(SWEEP_PPM) --jobs $(SWEEP_JOBS) --check-jobs $(SWEEP_CHECK_JOBS)
+	    --round-trips "$(SWEEP_ROUND_TRIPS)" --cables "$(SWEEP_CABLES)" --rates "$(SWEEP_RATES)" \
+	    --builds "$(SWEEP_BUILDS)" $(if $(filter 1,$(SWEEP_PRODUCT)),--product) --ppm $(SWEEP_PPM) \
+	    --jobs $(SWEEP_JOBS) --check-jobs $(SWEEP_CHECK_JOBS)

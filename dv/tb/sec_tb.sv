@@ -417,5 +417,6 @@ module sec_tb #(
   `include "sec_tb_thp.svh"
   `include "sec_tb_adaptcfg.svh"
   `include "sec_tb_errors.svh"
+  `include "sec_tb_rate.svh"
 
 endmodule

@@ -272,10 +272,10 @@ endtask
 
 // MSE_EQ_THRESH above MSE_DIV_THRESH breaks the register rule: every pair
 // enters TRACK above the divergence threshold and diverges after DIV_COUNT
-// decisions. With the rule kept at the DFE build's reset thresholds the line
-// must stay in TRACK. The short start-up never brings the MSE below the reset
-// MSE_EQ_THRESH of 0.75, so the second start-up runs every start-up register
-// at reset.
+// decisions. With the rule kept (MSE_EQ_THRESH at reset, MSE_DIV_THRESH at
+// one level squared, above it) the line must stay in TRACK. The short
+// start-up never brings the MSE below the reset MSE_EQ_THRESH of 0.75, so
+// the second start-up runs every other start-up register at reset.
 localparam int RULE_DIV_COUNT = 64;
 localparam int RULE_STARTUP_BOUND = 400000;
 localparam logic [31:0] RULE_MSE_EQ = 32'h0000_c000;
@@ -308,13 +308,14 @@ task automatic test_mse_rule(string name);
     fail($sformatf("IRQ_STATUS %h, expected TRAIN_DONE and DIVERGE", status));
   irq_clear_all();
 
-  // Rule kept: both thresholds at reset
+  // Rule kept
   training_reset_values();
   mm_write(`SEC_REG_MSE_EQ, RULE_MSE_EQ);
   mm_write(`SEC_REG_MSE_DIV, RULE_MSE_DIV);
   training_start();
   wait_state(`SEC_ST_TRACK, RULE_STARTUP_BOUND);
-  wait_beats(3000);
+  // Twice DIV_COUNT, so that a count running from TRACK entry would have ended it
+  wait_beats(2 * `SEC_DIV_COUNT_RESET);
   if (train_state !== `SEC_ST_TRACK)
     fail($sformatf("left TRACK with the rule kept (%s)", state_name(train_state)));
   mm_read(`SEC_REG_IRQ_STATUS, status);

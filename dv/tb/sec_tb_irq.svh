@@ -610,7 +610,8 @@ endtask
 // wide PAM2 errors of an EQUALIZE that never opens its eye (twin 10.91 to
 // 13.24 at 400 MBd and 6.24 to 9.14 at 200 MBd, 1,000 beats into TRACK). The
 // bad-set retrain at reset values reads 0.039 to 0.052 in the twin, 8,192
-// beats into TRACK.
+// beats into TRACK. The THP build's bound comes from the same script and
+// is given in dv/tb/thp.mk.
 localparam real RETRAIN_MSE_SHORT_400 = 14.86;
 localparam real RETRAIN_MSE_SHORT_200 = 10.26;
 localparam real RETRAIN_MSE_RESET = 0.0583;
@@ -684,32 +685,15 @@ task automatic test_bad_set_retrain(string name);
   states_expect(order, first_visit, "bad set");
   if (retrain_cycles.size() != 1)
     fail($sformatf("retrain_req high in %0d cycles, expected 1", retrain_cycles.size()));
-  // No twin of the THP start-up runs at this size, so the THP build is held
-  // to its reset MSE_DIV_THRESH, the level its own divergence count uses
+  // The THP build's bound comes from its own twin through EXCHANGE, and make
+  // passes it in (+retrain_mse), so a run without it fails
   if (THP == 0) retrain_mse_check("after the retrain", RETRAIN_MSE_RESET);
-  else retrain_mse_check("after the retrain", real'(mse_div_reset()) / 65536.0);
-  test_end(name);
-endtask
-
-// Line, alignment and cadence for a new rate. With gap_cycles the stream
-// stops that long before CTRL.RATE is written and starts again at the new
-// rate after the line is set up. Without it the rate is written while the
-// stream runs and the cadence follows once the write is answered.
-task automatic rate_switch(int rate, int gap_cycles);
-  logic [31:0] value = ctrl_written;
-  value[`SEC_CTRL_RATE] = (rate == 200);
-  if (gap_cycles > 0) begin
-    @(posedge clk);
-    stream_on <= 1'b0;
-    wait_cycles(gap_cycles);
+  else begin
+    real bound;
+    if ($value$plusargs("retrain_mse=%f", bound)) retrain_mse_check("after the retrain", bound);
+    else fail("no +retrain_mse bound for the THP build");
   end
-  ctrl_write(value);
-  set_rate(rate);
-  line_load("mid", rate);
-  u_cable.truncate(ECHO_TAPS, NEXT_TAPS);
-  for (int p = 0; p < PAIRS; p++)
-    mm_write(`SEC_REG_DELAY0 + p, (echo_round_trip(rate) - `SEC_ALIGN_OFFSET) << 8);
-  if (gap_cycles > 0) stream_start();
+  test_end(name);
 endtask
 
 // The MSE of every pair after a retrain, read over MM so the model compares it
@@ -723,60 +707,6 @@ task automatic retrain_mse_check(string what, real bound);
   end
 endtask
 
-// A rate change during a swap is refused whole and training runs on. After
-// the swap the change is taken and training restarts at once, to 200 MBd and
-// back to 400 MBd, with the MSE checked after each retrain.
-// top_rate_change_retrain stops the stream around each rate write, and
-// top_rate_change_abrupt writes CTRL.RATE into the running stream.
-task automatic test_rate_change_retrain(string name, int gap_cycles);
-  int first_visit;
-  logic [31:0] status, refused;
-  logic [`SEC_STATE_W-1:0] order[$];
-  test_begin({name, ".trace"});
-  max_cycles = 200000;
-  short_steps_write();
-  training_to_track("mid", 400, 1'b1);
-  set_swap_in();
-  wait_beats(1000);
-  retrain_ctrl(1'b1);
-  irq_clear_all();
-  mm_write(`SEC_REG_IRQ_ENABLE, 32'd1 << `SEC_IRQ_SWAP_DONE);
-  first_visit = state_visits.size() - 1;
-
-  coef_set_load(1'b1);
-  swap_request(`SEC_SWAP_RX);
-  refused = ctrl_written;
-  refused[`SEC_CTRL_RATE] = 1'b1;
-  mm_write(`SEC_REG_CTRL, refused, `SEC_RESP_SLVERR);
-  mm_check(`SEC_REG_CTRL, ctrl_written);
-  mm_read(`SEC_REG_STATUS, status);
-  if (!status[`SEC_STAT_SWAP_PENDING]) fail("swap not pending when the rate change was judged");
-  swap_wait_done();
-  wait_beats(200);
-  if (train_state !== `SEC_ST_TRACK) fail($sformatf("refused rate change left TRACK (%s)", state_name(train_state)));
-  if (retrain_cycles.size() != 0) fail("retrain_req after a refused rate change");
-
-  // 200 MBd with nothing running: the restart follows at once
-  rate_switch(200, gap_cycles);
-  state_wait_exact(`SEC_ST_INIT, 16, "rate change to 200 MBd in TRACK");
-  if (retrain_cycles.size() != 1) fail($sformatf("retrain_req in %0d cycles, expected 1", retrain_cycles.size()));
-  wait_state(`SEC_ST_TRACK, 2 * STARTUP_BEATS);
-  wait_beats(1000);
-  retrain_mse_check("after the retrain at 200 MBd", RETRAIN_MSE_SHORT_200);
-
-  // Back to 400 MBd
-  rate_switch(400, gap_cycles);
-  state_wait_exact(`SEC_ST_INIT, 16, "rate change to 400 MBd in TRACK");
-  if (retrain_cycles.size() != 2) fail($sformatf("retrain_req in %0d cycles, expected 2", retrain_cycles.size()));
-  wait_state(`SEC_ST_TRACK, 2 * STARTUP_BEATS);
-  wait_beats(1000);
-  retrain_mse_check("after the retrain at 400 MBd", RETRAIN_MSE_SHORT_400);
-  order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK,
-            `SEC_ST_INIT, `SEC_ST_CANCEL, `SEC_ST_QUIET, `SEC_ST_EQUALIZE, `SEC_ST_TRACK};
-  states_expect(order, first_visit, "rate changes");
-  test_end(name);
-endtask
-
 task automatic run_irq_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -785,8 +715,6 @@ task automatic run_irq_test(string name, output bit found);
     name == "top_irq_timing": test_irq_timing(name);
     name == "top_counters": test_counters(name);
     name == "top_bad_set_retrain": test_bad_set_retrain(name);
-    name == "top_rate_change_retrain": test_rate_change_retrain(name, 64);
-    name == "top_rate_change_abrupt": test_rate_change_retrain(name, 0);
     default: found = 1'b0;
   endcase
 endtask

@@ -45,14 +45,18 @@ module sec_tb_link #(
   logic [SAMPLE_W-1:0] adc_sample[PORTS];
   longint line_signal[PORTS][PAIRS];
 
-  // Sampling phases. The slave's interpolator moves its sampling and its
-  // transmit together, so the master, whose clock is fixed, sees the slave's
-  // symbols at the slave's code negated.
+  // Sampling phases, by role. The slave's code moves its whole sampling and
+  // transmit clock, the master's moves its ADC alone, so the master samples
+  // the slave's symbols at its own code less the slave's, plus the fraction
+  // of a symbol that the round trip leaves (+round_trip_codes, see
+  // link_start). The echo and NEXT responses are symbol-spaced and do not
+  // follow the master's ADC phase. That is exact only while the master's
+  // code stays constant, as PHASE_CFG.MASTER_CODE keeps it today.
   logic [`SEC_PHASE_W-1:0] master_view_code;
   logic [`SEC_PHASE_W-1:0] master_phase, slave_phase;
   int master_slip, slave_slip;
 
-  assign master_view_code = -phase_code[SLAVE];
+  assign master_view_code = phase_code[MASTER] - phase_code[SLAVE];
 
   sec_phase_interp_model u_master_interp (
       .clk       (clk),
@@ -723,6 +727,11 @@ module sec_tb_link #(
   int slave_offset = 10;
   localparam int EARLY_OFFSET = 10 - 33;
 
+  // The fraction of a symbol that the cable's round trip leaves, in codes
+  // (+round_trip_codes=<0 to 127>). The master samples the slave's symbols
+  // that many codes later than on a line of whole symbols.
+  int round_trip_codes = 0;
+
   // FFE_HOLD from the mean of the slave's own first precursor taps, so the
   // loop starts from the FFE that EQUALIZE left
   task automatic slave_hold_from_live();
@@ -756,9 +765,12 @@ module sec_tb_link #(
     if (ppm != 0)
       $display("clocks %0d ppm apart, far end sampled %0d symbols late", ppm,
                margin_codes / (1 << `SEC_PHASE_W));
+    if (round_trip_codes != 0)
+      $display("round trip %0d/%0d of a symbol over whole symbols", round_trip_codes,
+               1 << `SEC_PHASE_W);
     u_slave_interp.phase_step(slave_offset - margin_codes);
     u_slave_interp.offset_ppm = ppm;
-    u_master_interp.phase_step(-slave_offset - margin_codes);
+    u_master_interp.phase_step(round_trip_codes - slave_offset - margin_codes);
     u_master_interp.offset_ppm = -ppm;
 
     repeat (16) @(posedge clk);
@@ -800,7 +812,10 @@ module sec_tb_link #(
              port_name[port], text, real'(threshold) / 65536.0, u_slave_interp.code_unwrapped);
   endtask
 
+  string line_cable = "mid";
+
   task automatic line_load(string cable, int rate);
+    line_cable = cable;
     u_link.load($sformatf("%s/cable_%s_%0d.txt", cases_dir, cable, rate), ECHO_TAPS, NEXT_TAPS);
     front_end_set(rate);
     side[MASTER].u_adc.scale_shift = u_link.shift() + `SEC_TXDAC_FRAC;
@@ -814,6 +829,8 @@ module sec_tb_link #(
     $display("slave sampling position %0d codes, phase_code moved %0d codes",
              slave_slip * (1 << `SEC_PHASE_W) + int'(slave_phase) + margin_codes,
              u_slave_interp.code_unwrapped);
+    $display("master samples the slave at phase %0d of the %s cable at %0d MBd, round trip %0d codes",
+             master_phase, line_cable, line_rate, round_trip_codes);
     decisions_check(MASTER, TRACK_BEATS / 2);
     decisions_check(SLAVE, TRACK_BEATS / 2);
     monitors_read(MASTER);
@@ -1338,6 +1355,10 @@ module sec_tb_link #(
     void'($value$plusargs("track_pairs=%h", track_pairs));
     void'($value$plusargs("slave_offset=%d", slave_offset));
     void'($value$plusargs("startup_limit=%d", startup_limit));
+    void'($value$plusargs("round_trip_codes=%d", round_trip_codes));
+    if (round_trip_codes < 0 || round_trip_codes >= (1 << `SEC_PHASE_W))
+      $fatal(1, "+round_trip_codes=%0d outside 0 to %0d", round_trip_codes,
+             (1 << `SEC_PHASE_W) - 1);
     plain_setup = !$test$plusargs("tuned_setup");
     if (name.substr(0, 11) == "top_link_thp" && THP == 0) $fatal(1, "%s needs the THP build", name);
     case (name)

@@ -37,13 +37,13 @@ function automatic void reg_add(logic [`SEC_MM_ADDR_W-1:0] address, string name,
   reg_table.push_back('{address, name, access, reset_value, mask});
 endfunction
 
-// Fields whose reset value differs between the builds
+// Thresholds between held and lost lines, equal in both builds
 function automatic logic [31:0] mse_div_reset();
-  return THP != 0 ? 32'h0000_4c00 : 32'h0001_0000;
+  return 32'h0000_2600;
 endfunction
 
 function automatic logic [31:0] lock_mse_reset();
-  return THP != 0 ? 32'h0000_4c00 : 32'h0000_8000;
+  return 32'h0000_2600;
 endfunction
 
 // Written from the register table of the specification; BUILD, TAPS and
@@ -88,6 +88,9 @@ function automatic void reg_table_build();
   reg_add(`SEC_REG_PHASE, "PHASE", REG_RO, 32'h0, 32'h0000_007f);
   reg_add(`SEC_REG_LOCK_LIMIT, "LOCK_LIMIT", REG_RW, `SEC_LOCK_LIMIT_RESET, 32'h000f_ffff);
   reg_add(`SEC_REG_LOCK_MSE, "LOCK_MSE", REG_RW, lock_mse_reset(), 32'h00ff_ffff);
+  // RETRIES (27:24) is read-only and reads 0 here, because the test ends
+  // long before a start-up reaches EQUALIZE
+  reg_add(`SEC_REG_ACQ_TRY, "ACQ_TRY", REG_RW, `SEC_ACQ_TRY_RESET, 32'h000f_ffff);
   reg_add(`SEC_REG_STEP_RULE, "STEP_RULE", REG_RW, 32'h0000_0001, 32'h0000_0001);
   reg_add(`SEC_REG_STEP_OFFSET, "STEP_OFFSET", REG_RW, 32'h000e_000e, 32'h03ff_03ff);
   reg_add(`SEC_REG_W_CAP, "W_CAP", REG_RW, 32'h0030_0000, 32'hffff_ffff);

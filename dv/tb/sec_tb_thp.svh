@@ -474,6 +474,161 @@ task automatic test_thp_fext_wrap(string name);
   test_end(name);
 endtask
 
+// Tracking at the top level on the mid-cable THP sets
+
+// The slave's own start-up with a step of the sampling phase in the first
+// cycle of EQUALIZE, as test_track_step_after_cancel in the DFE build. The
+// partner sends PAM2 until we pass EXCHANGE, and the receive set comes in
+// once the armed precoder swap of TRACK entry has ended, so the decisions
+// can be judged against the phase the set was made at.
+task automatic test_thp_track_step_after_cancel(string name, int codes);
+  int lock_beats;
+  test_begin({name, ".trace"});
+  max_cycles = 4 * STARTUP_BEATS + 2 * `SEC_EXCHANGE_LEN_RESET;
+  training_line("mid", 400);
+  training_short(PHASE_BEATS);
+  step_write(CLASS_FFE, ROW_TRACK, 24);
+  ctrl_write(ctrl_training(400, 1'b0, 1'b1));
+  ffe_hold_from_set();
+  stream_start();
+  training_start();
+  phase_guard(name);
+  wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
+  u_interp.phase_step(codes);
+  phase_watch_start();
+  wait_state(`SEC_ST_EXCHANGE, PHASE_BEATS + 16);
+  phase_report("EQUALIZE after the step");
+  exchange_as_software("mid", 400);
+
+  set_swap_in();
+  phase_watch_start();
+  lock_hold(2 * STEP_SPAN, STEP_SPAN + TRACK_SETTLE, "TRACK", lock_beats);
+  phase_report("TRACK");
+  if (phase_mean() > 3.0 || phase_mean() < -3.0)
+    fail($sformatf("sampling position %0.2f codes in TRACK, the set was made at 0", phase_mean()));
+  decisions_clean(STEP_SPAN - TRACK_SETTLE, "TRACK after lock");
+  overflow_check("after tracking");
+  adapt_finish("live window after tracking");
+  test_end(name);
+endtask
+
+// Phase steps in TRACK on the THP build. Steps of 8 codes lie within the
+// detector's reach and come back by themselves, as in the DFE build. Past the
+// reach (-14 to +11 codes on the mid cable) the folded error carries no
+// timing, so a step of +20 must end in a retrain. Lock falls, the lock or MSE
+// count ends TRACK with DIVERGE, and the start-up at reset values, with the
+// partner taken along, brings the line back to TRACK and lock. FFE_HOLD keeps
+// the value programmed from the set, so the retrain's loop samples near 0
+// again.
+task automatic test_thp_track_phase_step(string name);
+  localparam int RETRAIN_BOUND = 400000;
+  int steps[2] = '{8, -8};
+  int leak = int'(`SEC_MSE_CFG_RESET & 32'hf);
+  int lock_limit = int'(`SEC_LOCK_LIMIT_RESET);
+  int div_count = int'(`SEC_DIV_COUNT_RESET);
+  // Lock falls once the MSE average, which moves by 1/2^LEAK a decision,
+  // passes LOCK_MSE. From there the lock count ends TRACK after LOCK_LIMIT
+  // beats, unless the MSE count has done so after DIV_COUNT decisions.
+  int loss_wait = 4 << leak;
+  int end_wait = loss_wait + (lock_limit > div_count ? lock_limit : div_count);
+  int relock_wait = `SEC_TIMING_LOCK_WAIT + loss_wait;
+  longint unsigned step_beat, loss_beat, end_beat, track_beat, next_poll;
+  int first_visit, lock_beats;
+  bit locked, lost, relocked = 1'b0;
+  string ended_by;
+  logic [31:0] irq_status;
+  logic [`SEC_STATE_W-1:0] order[$];
+  test_begin({name, ".trace"});
+  max_cycles = 2 * (2 * STARTUP_BEATS + 12 * STEP_SPAN + end_wait + RETRAIN_BOUND);
+  track_from_set(0);
+  phase_guard(name);
+  lock_hold(TRACK_SETTLE, TRACK_SETTLE, "before the steps", lock_beats);
+  foreach (steps[i]) phase_step_check(steps[i], $sformatf("step of %0d codes", steps[i]));
+
+  // Past the reach
+  training_reset_values();
+  divergence_reset_values();
+  retrain_ctrl(1'b1);
+  irq_clear_all();
+  first_visit = state_visits.size() - 1;
+  step_beat = u_sample_source.beats;
+  u_interp.phase_step(20);
+  phase_watch_start();
+  do begin
+    wait_beats(LOCK_POLL / 4);
+    lock_read(locked, lost);
+  end while (locked && u_sample_source.beats < step_beat + loss_wait);
+  loss_beat = u_sample_source.beats;
+  $display("step of 20 codes: STATUS.LOCK read %b %0d beats after the step (bound %0d), LOCK_LOST %b", locked,
+           loss_beat - step_beat, loss_wait, lost);
+  if (locked) fail($sformatf("STATUS.LOCK still 1 %0d beats after the step of 20 codes", loss_wait));
+  else if (!lost) fail("STATUS.LOCK fell without IRQ_STATUS.LOCK_LOST");
+
+  // The partner leaves TRACK with us, so it stops precoding in the cycle we do
+  next_poll = u_sample_source.beats + LOCK_POLL;
+  while (train_state === `SEC_ST_TRACK && u_sample_source.beats < step_beat + end_wait) begin
+    @(posedge clk);
+    if (u_sample_source.beats < next_poll) continue;
+    next_poll += LOCK_POLL;
+    lock_read(locked, lost);
+    if (locked && train_state === `SEC_ST_TRACK && !relocked) begin
+      fail($sformatf("STATUS.LOCK read 1 again %0d beats after the step", u_sample_source.beats - step_beat));
+      relocked = 1'b1;
+    end
+  end
+  u_far.precode = 1'b0;
+  end_beat = u_sample_source.beats;
+  phase_report("step of 20 codes, in TRACK");
+  if (end_beat - loss_beat < lock_limit) ended_by = "MSE";
+  else ended_by = "lock";
+  $display("step of 20 codes: TRACK left %0d beats after the step (bound %0d), %0d after lock fell (%s count), %s",
+           end_beat - step_beat, end_wait, end_beat - loss_beat, ended_by, state_name(train_state));
+  if (train_state === `SEC_ST_TRACK)
+    fail($sformatf("still in TRACK %0d beats after the step of 20 codes", end_beat - step_beat));
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (!irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("TRACK left without DIVERGE (IRQ_STATUS %h)", irq_status));
+  if (irq_status[`SEC_IRQ_TRAIN_FAIL]) fail($sformatf("TRAIN_FAIL set (IRQ_STATUS %h)", irq_status));
+  if (retrain_cycles.size() != 1)
+    fail($sformatf("retrain_req high in %0d cycles, expected 1", retrain_cycles.size()));
+
+  // Retrain at reset values
+  phase_watch_start();
+  wait_state(`SEC_ST_EXCHANGE, RETRAIN_BOUND);
+  exchange_as_software(line_cable, line_rate);
+  wait_state(`SEC_ST_TRACK, RETRAIN_BOUND);
+  track_beat = u_sample_source.beats;
+  phase_report("retrain");
+  $display("step of 20 codes: TRACK again %0d beats after the step, %0d after TRACK was left (bound %0d)",
+           track_beat - step_beat, track_beat - end_beat, RETRAIN_BOUND);
+  if (track_beat - step_beat > RETRAIN_BOUND)
+    fail($sformatf("retrain reached TRACK %0d beats after the step, above %0d", track_beat - step_beat,
+                   RETRAIN_BOUND));
+
+  // Lock back, then held with clean decisions
+  do begin
+    wait_beats(LOCK_POLL / 4);
+    lock_read(locked, lost);
+  end while (!locked && u_sample_source.beats < track_beat + relock_wait);
+  $display("step of 20 codes: STATUS.LOCK read %b %0d beats into TRACK (bound %0d)", locked,
+           u_sample_source.beats - track_beat, relock_wait);
+  if (!locked) fail($sformatf("no lock within %0d beats of TRACK after the retrain", relock_wait));
+  order = '{`SEC_ST_TRACK, `SEC_ST_INIT, `SEC_ST_QUIET, `SEC_ST_CANCEL, `SEC_ST_EQUALIZE, `SEC_ST_EXCHANGE,
+            `SEC_ST_TRACK};
+  states_expect(order, first_visit, "step of 20 codes");
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (!irq_status[`SEC_IRQ_TRAIN_DONE])
+    fail($sformatf("TRAIN_DONE not set after the retrain (IRQ_STATUS %h)", irq_status));
+  lock_lost_clear();
+  phase_watch_start();
+  lock_hold(TRACK_SETTLE, 0, "after the retrain", lock_beats);
+  phase_report("after the retrain, locked");
+  pair_errors_check(TRACK_SETTLE, "after the retrain, locked");
+  stream_stop();
+  check_counts();
+  overflow_check("after the retrain");
+  test_end(name);
+endtask
+
 task automatic run_thp_test(string name, output bit found);
   found = 1'b1;
   if (THP == 0 && name.substr(0, 7) == "top_thp_") $fatal(1, "%s needs the THP build", name);
@@ -498,15 +653,19 @@ task automatic run_thp_test(string name, output bit found);
     // The tracking and recovery tests of the DFE build, on the THP set and
     // the partner set of the mid cable
     name == "top_thp_track_ppm": test_track_ppm(name, 100, 16384);
-    name == "top_thp_track_phase_step": test_track_phase_step(name);
+    name == "top_thp_track_phase_step": test_thp_track_phase_step(name);
     // A far end the loop cannot follow: the folded error keeps every eye
     // open, so only the MSE term keeps lock low until LOCK_LIMIT ends TRACK
     name == "top_thp_track_fast_2500_400": test_track_fast(name, 2500, 400);
     name == "top_thp_clip_adapt": test_clip_adapt(name, 400);
     name == "top_thp_clip_swap": test_clip_swap(name, 400);
     name == "top_thp_bad_set_retrain": test_bad_set_retrain(name);
-    name == "top_thp_track_long_400": test_track_long(name, 400);
-    name == "top_thp_track_long_200": test_track_long(name, 200);
+    // Software raises both thresholds for a long line, at reset the line must fail
+    name == "top_thp_track_long_400": test_track_long(name, 400, LONG_LINE_THRESH);
+    name == "top_thp_track_long_400_reset": test_track_long_reset(name);
+    name == "top_thp_track_long_200": test_track_hold(name, "long", 200);
+    name == "top_thp_track_hold_short_400": test_track_hold(name, "short", 400);
+    name == "top_thp_track_hold_mid_400": test_track_hold(name, "mid", 400);
     name == "top_thp_track_lock_loss": begin
       int step_codes = 0, ppm = -2500;
       void'($value$plusargs("step=%d", step_codes));
@@ -515,6 +674,11 @@ task automatic run_thp_test(string name, output bit found);
     end
     name == "top_thp_counters": test_counters(name);
     name == "top_thp_irq_overflow": test_irq_overflow(name);
+    name == "top_thp_frozen_mid_400_full": test_thp_frozen(name, "mid", 400, 3000);
+    name == "top_thp_track_step_after_cancel": test_thp_track_step_after_cancel(name, 12);
+    // Fresh acquisition once the offset is on, at both rates
+    name == "top_thp_track_ppm_200": test_track_ppm(name, 100, 16384, 200, 1'b1);
+    name == "top_thp_track_ppm_lock": test_track_ppm(name, 100, 16384, 400, 1'b1);
     default: found = 1'b0;
   endcase
 endtask

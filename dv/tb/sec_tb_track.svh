@@ -396,20 +396,47 @@ task automatic test_track_fast(string name, int ppm, int rate);
   test_end(name);
 endtask
 
-// The long cable is the worst operating line, near 0.26 level squared in
-// TRACK at 400 MBd. Its slave must lock and stay in TRACK for twice the reset
-// lock limit with every divergence check at the build's reset value, at
-// 100 ppm. Its decisions are not judged, because the long cable's loaded set
-// makes symbol errors.
-task automatic test_track_long(string name, int rate);
+// Decided indices and sent levels of the last beats, one decision beat a
+// line, for the float twin that make runs on the trace
+task automatic far_levels_write(string path, int beats);
+  int fd = $fopen(path, "w");
+  int first = u_decision_sink.beat_data.size() - beats;
+  if (fd == 0) begin
+    fail($sformatf("cannot write %s", path));
+    return;
+  end
+  $fdisplay(fd, "# decided index on pairs 0 to 3, then the level sent on them");
+  for (int b = first < FLUSH + FFE_PRE ? FLUSH + FFE_PRE : first; b < u_decision_sink.beat_data.size(); b++) begin
+    int n = b - FFE_PRE;
+    if (n < FAR_DELAY || n - FAR_DELAY >= far_sent.size()) continue;
+    for (int p = 0; p < PAIRS; p++)
+      $fwrite(fd, "%0d ", int'(u_decision_sink.beat_data[b][`SEC_DEC_W*p+`SEC_SOFT_W+:`SEC_SYM_IDX_W]));
+    for (int p = 0; p < PAIRS; p++)
+      $fwrite(fd, "%0d%s", int'($signed(far_sent[n-FAR_DELAY][`SEC_LEVEL_W*p+:`SEC_LEVEL_W])), p == PAIRS - 1 ? "\n" : " ");
+  end
+  $fclose(fd);
+endtask
+
+// The long cable at 400 MBd is the worst line, near 0.22 to 0.26 level
+// squared in the THP build's TRACK. The slave runs from the loaded set at
+// 100 ppm for twice the reset lock limit with DIV_COUNT and LOCK_LIMIT at
+// reset. With thresholds nonzero both LOCK_MSE and MSE_DIV_THRESH are
+// written to it, as software does for a long line, and otherwise they stay
+// at reset. Its decisions are printed, not judged, because PAM16 makes
+// errors at that SNR.
+localparam logic [31:0] LONG_LINE_THRESH = 32'h0000_4c00;
+
+task automatic test_track_long(string name, int rate, logic [31:0] thresholds = 0);
   longint unsigned start;
-  int lock_beats = -1, drops = 0;
+  int lock_beats = -1, drops = 0, errors_seen;
   bit locked, lost, locked_before = 1'b0;
-  logic [31:0] irq_status;
+  logic [31:0] irq_status, value;
   test_begin({name, ".trace"});
-  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + 2 * `SEC_LOCK_LIMIT_RESET + STEP_SPAN);
+  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + MSE_SETTLE + 2 * `SEC_LOCK_LIMIT_RESET + STEP_SPAN);
+  if (thresholds != 0) mm_write(`SEC_REG_LOCK_MSE, thresholds);
   track_from_set(100, rate, "long");
   divergence_reset_values();
+  if (thresholds != 0) mm_write(`SEC_REG_MSE_DIV, thresholds);
   phase_guard(name);
   start = u_sample_source.beats;
   while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + 2 * `SEC_LOCK_LIMIT_RESET) begin
@@ -423,8 +450,12 @@ task automatic test_track_long(string name, int rate);
   phase_report("long cable");
   for (int p = 0; p < PAIRS; p++) begin
     mm_read(`SEC_REG_MSE0 + p, irq_status);
-    $display("long cable at %0d MBd: MSE_%0d %0.4f", rate, p, real'(irq_status) / 65536.0);
+    mm_read(`SEC_REG_SNR0 + p, value);
+    $display("long cable at %0d MBd: MSE_%0d %0.4f, SNR_%0d %0.2f dB", rate, p, real'(irq_status) / 65536.0, p,
+             real'(value) / 256.0);
   end
+  report_recent_errors(8192, $sformatf("long cable at %0d MBd, last 8192 beats", rate), errors_seen);
+  if (thresholds != 0) far_levels_write({name, ".far"}, 2 * `SEC_LOCK_LIMIT_RESET);
   if (u_sample_source.beats < start + 2 * `SEC_LOCK_LIMIT_RESET)
     fail($sformatf("TRACK left %0d beats in, train_state %s", u_sample_source.beats - start,
                    state_name(train_state)));
@@ -434,6 +465,119 @@ task automatic test_track_long(string name, int rate);
   mm_read(`SEC_REG_IRQ_STATUS, irq_status);
   if (irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("DIVERGE set on the long cable (IRQ_STATUS %h)", irq_status));
   adapt_finish("live window on the long cable");
+  test_end(name);
+endtask
+
+// The same line at reset thresholds must end TRACK by the MSE count with
+// irq. Once the reset values are written, an average that starts below the
+// threshold crosses it within 2^(LEAK + 1) decisions on any line above
+// 0.148 / (1 - e^-2) = 0.171 level squared, and DIV_COUNT decisions in a row
+// follow. The loaded set's MSE never falls below LOCK_MSE here, so the pairs
+// are selected at once, and lock must fall and stay low.
+localparam int LONG_RESET_BOUND = `SEC_DIV_COUNT_RESET + (2 << `SEC_MSE_CFG_RESET);
+
+task automatic test_track_long_reset(string name);
+  longint unsigned start;
+  bit locked, lost, reported = 1'b0, errors_shown = 1'b0;
+  int errors_seen;
+  logic [31:0] status;
+  test_begin({name, ".trace"});
+  max_cycles = 2 * (STARTUP_BEATS + LONG_RESET_BOUND + STEP_SPAN);
+  training_to_track("long", 400, 1'b0);
+  if (THP != 0) begin
+    swap_wait_done();
+    thp_receive_set_load(line_cable, line_rate);
+  end
+  swap_request(`SEC_SWAP_RX);
+  if (THP != 0) thp_partner_set_load(line_cable, line_rate);
+  swap_wait_done();
+  u_interp.offset_ppm = 100;
+  phase_watch_start();
+  phase_guard(name);
+  timing_pairs(4'hf);
+  wait_cycles(8);
+  irq_clear_all();
+  mm_write(`SEC_REG_IRQ_ENABLE, 32'd1 << `SEC_IRQ_DIVERGE);
+  divergence_reset_values();
+  start = u_sample_source.beats;
+
+  while (train_state === `SEC_ST_TRACK && u_sample_source.beats < start + LONG_RESET_BOUND) begin
+    wait_beats(LOCK_POLL / 4);
+    lock_read(locked, lost);
+    if (locked && train_state === `SEC_ST_TRACK && !reported) begin
+      fail($sformatf("STATUS.LOCK read 1 %0d beats after the reset thresholds", u_sample_source.beats - start));
+      reported = 1'b1;
+    end
+    if (!errors_shown && u_sample_source.beats >= start + 2048) begin
+      report_recent_errors(2048, "TRACK at reset thresholds, first 2048 beats", errors_seen);
+      errors_shown = 1'b1;
+    end
+  end
+  $display("TRACK left %0d beats after the reset thresholds (bound %0d), train_state %s", u_sample_source.beats - start,
+           LONG_RESET_BOUND, state_name(train_state));
+  if (train_state === `SEC_ST_TRACK) fail($sformatf("still in TRACK %0d beats after the reset thresholds",
+                                                    LONG_RESET_BOUND));
+  for (int p = 0; p < PAIRS; p++) begin
+    mm_read(`SEC_REG_MSE0 + p, status);
+    $display("leaving TRACK: MSE_%0d %0.4f", p, real'(status) / 65536.0);
+  end
+  wait_cycles(8);
+  if (irq !== 1'b1) fail("irq low after the divergence with DIVERGE enabled");
+  mm_read(`SEC_REG_IRQ_STATUS, status);
+  if (!status[`SEC_IRQ_DIVERGE]) fail($sformatf("TRACK left without DIVERGE (IRQ_STATUS %h)", status));
+  if (train_state !== `SEC_ST_IDLE)
+    fail($sformatf("train_state %s after divergence with AUTO_RETRAIN clear", state_name(train_state)));
+  phase_report("long cable at reset thresholds");
+  test_end(name);
+endtask
+
+// A line that PAM16 decisions can hold keeps TRACK at reset values. From the
+// loaded set at 100 ppm the slave must lock within the settling time, keep
+// lock at every read and never diverge for twice the reset lock limit.
+localparam int HOLD_BEATS = 2 * `SEC_LOCK_LIMIT_RESET;
+localparam int MSE_POLL = 4096;
+
+task automatic mse_range_update(inout real low, inout real high);
+  logic [31:0] mse;
+  for (int p = 0; p < PAIRS; p++) begin
+    mm_read(`SEC_REG_MSE0 + p, mse);
+    if (real'(mse) / 65536.0 < low) low = real'(mse) / 65536.0;
+    if (real'(mse) / 65536.0 > high) high = real'(mse) / 65536.0;
+  end
+endtask
+
+task automatic test_track_hold(string name, string cable, int rate);
+  int lock_beats;
+  real mse_low = 1.0e9, mse_high = 0.0;
+  logic [31:0] irq_status;
+  string what = $sformatf("%s cable at %0d MBd", cable, rate);
+  test_begin({name, ".trace"});
+  max_cycles = (rate == 200 ? 4 : 2) * (STARTUP_BEATS + MSE_SETTLE + HOLD_BEATS + STEP_SPAN);
+  track_from_set(100, rate, cable);
+  divergence_reset_values();
+  phase_guard(name);
+
+  // The first stretch may settle, every later read must show lock
+  for (int chunk = 0; chunk < HOLD_BEATS / MSE_POLL; chunk++) begin
+    lock_hold(MSE_POLL, chunk == 0 ? TRACK_SETTLE : 0, $sformatf("%s, beats %0d to %0d", what, chunk * MSE_POLL,
+              (chunk + 1) * MSE_POLL), lock_beats);
+    if (chunk > 0) mse_range_update(mse_low, mse_high);
+    if (train_state !== `SEC_ST_TRACK) begin
+      fail($sformatf("%s: TRACK left %0d beats in, train_state %s", what, (chunk + 1) * MSE_POLL,
+                     state_name(train_state)));
+      break;
+    end
+  end
+  $display("%s: MSE %0.4f to %0.4f level squared after the first %0d beats (LOCK_MSE %0.4f, MSE_DIV_THRESH %0.4f)",
+           what, mse_low, mse_high, MSE_POLL, real'(lock_mse_reset()) / 65536.0,
+           real'(mse_div_reset()) / 65536.0);
+  phase_report(what);
+
+  mm_read(`SEC_REG_IRQ_STATUS, irq_status);
+  if (irq_status[`SEC_IRQ_DIVERGE]) fail($sformatf("%s: DIVERGE set (IRQ_STATUS %h)", what, irq_status));
+  if (irq_status[`SEC_IRQ_LOCK_LOST]) fail($sformatf("%s: LOCK_LOST set (IRQ_STATUS %h)", what, irq_status));
+  pair_errors_check(8192, what);
+  adapt_finish($sformatf("live window on the %s cable", cable));
   test_end(name);
 endtask
 
@@ -544,6 +688,9 @@ task automatic run_track_test(string name, output bit found);
     name == "top_track_drift_long": test_track_drift_long(name, 8, 8192);
     name == "top_track_long_400": test_track_long(name, 400);
     name == "top_track_long_200": test_track_long(name, 200);
+    name == "top_track_hold_long_200": test_track_hold(name, "long", 200);
+    name == "top_track_hold_short_400": test_track_hold(name, "short", 400);
+    name == "top_track_hold_mid_400": test_track_hold(name, "mid", 400);
     name == "top_track_lock_loss": begin
       int step_codes = 0, ppm = -2500;
       void'($value$plusargs("step=%d", step_codes));

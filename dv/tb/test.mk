@@ -25,7 +25,7 @@ TB_RUN    := +cases=dv/tests/cases +verilator+seed+1
 define tb_build
 $(TB_OUT)/$(1)/Vsec_tb: $(TB_SOURCES) $(TB_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rtl/checkers.f
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(TB_FLAGS) $(2) --Mdir $$(@D) -o Vsec_tb -f rtl/sec_dfe.f \
+	$$(VERILATOR) $(TB_FLAGS) $(2) --Mdir $$(@D) -o Vsec_tb -f rtl/sec_dfe.f \
 	    -f rtl/checkers.f $(filter-out rtl/%,$(filter %.sv,$(TB_SOURCES)))
 endef
 $(eval $(call tb_build,small,$(TB_SMALL)))
