@@ -79,7 +79,7 @@ yet, and the row stays open until that test passes.
      - ``csr_errors``, ``csr_reset_req``, ``top_reset_req``,
        ``train_swap_400``, ``train_rate_400`` (retrain deferred by a swap),
        ``top_diag_capture_400``, ``top_diag_capture_200`` (snapshot during a
-       swap and swap during a snapshot), ``top_rate_change_retrain``
+       swap and swap during a snapshot), ``top_rate_change_short``
    * - 7
      - The live precoder coefficients are never initialized, so after
        power-up the precoder sends garbage and X circulates in its feedback
@@ -393,11 +393,13 @@ yet, and the row stays open until that test passes.
        (0.33 to 0.34), so a wrong set ends TRACK at reset values. Weighting
        the detector with the rebuilt partner symbol instead of u was tried
        and also fails the step, because the decisions are lost before the
-       loop can act.
+       loop can act. Row 44 has since moved both resets to 0.148 in both
+       builds.
      - ``top_thp_bad_set_retrain`` at reset values, ``timing_mse_400``,
-       ``timing_mse_200``, ``timing_thp_mse_400``; still failing (known
-       issues): ``top_thp_track_phase_step``, and
-       ``top_thp_track_fast_2500_400`` and ``top_thp_track_lock_loss``,
+       ``timing_mse_200``, ``timing_thp_mse_400``, the +20-code step by
+       its retrain in ``top_thp_track_phase_step`` (row 44); still failing
+       (known issues): ``top_thp_track_fast_2500_400`` and
+       ``top_thp_track_lock_loss``,
        whose lost loops run at 0.27 to 0.30 level squared with the reset
        values, so lock comes back
    * - 35
@@ -526,21 +528,26 @@ yet, and the row stays open until that test passes.
        The closed eye it left (for that decision and the next) cleared the
        lock count, so ``STATUS.LOCK`` fell on a healthy line while the
        average, the frequency term and the MSE stayed well inside their
-       limits.
+       limits. On the DFE build's long cable at 200 MBd
+       (``top_track_hold_long_200``) 12 such decisions in 65,536 beats set
+       ``LOCK_LOST`` 1,104 beats in and left lock low at 10 of 15 polls.
      - medium
-     - Not fixed. Counting a closed eye in TRACK only from the third in a
-       row was tried. A single outlier closes exactly two, and the unit's
-       spin runs still met a run of three in every pass, but at the top a
-       slave from a loaded set whose far end turned to 2,500 or 5,000 ppm
-       at 200 MBd then read ``STATUS.LOCK`` 5,249 beats in, with every
-       pair's MSE at 0.32 to 0.36 level squared, under the DFE build's
-       ``LOCK_MSE``. A false lock on a lost line is worse than a false loss
-       on a healthy one, so the rule was taken back. The test clears the
-       sticky ``IRQ_STATUS.LOCK_LOST`` between its intervals.
-     - ``top_track_drift_long`` passes on the present RTL, for a reason not
-       yet read, and the weakness stays a known issue; the tried rule failed
-       ``top_track_fast_2500_200`` and
-       ``top_track_fast_5000_200``
+     - In TRACK a closed eye counts against lock only from the third in a
+       row (``SEC_TIMING_CLOSED_RUN``), and a single outlier closes exactly
+       two. EQUALIZE and EXCHANGE are unchanged. The rule was first taken
+       back because a slave from a loaded set whose far end turned to 2,500
+       or 5,000 ppm at 200 MBd then passed whole waits without a run of
+       three and read ``STATUS.LOCK`` 5,249 beats in, with every pair's MSE
+       at 0.32 to 0.36 level squared, under the ``LOCK_MSE`` of 0.5 of that
+       time. It holds now because ``LOCK_MSE`` resets to 0.148 level squared
+       (row 44), so the MSE term refuses such a spinning loop whatever its
+       eyes do. The test clears the sticky ``IRQ_STATUS.LOCK_LOST`` between
+       its intervals.
+     - ``top_track_drift_long``, ``top_track_hold_long_200``,
+       ``timing_outlier_400``, ``timing_outlier_200``,
+       ``timing_spin_2500_400``, ``timing_spin_2500_200``,
+       ``top_track_fast_2500_200``, ``top_track_fast_5000_200``,
+       ``top_track_fast_2500_400``, ``top_track_fast_5000_400``, mutant m098
    * - 43
      - A slave that starts half a symbol late on the mid cable at 400 MBd
        passes EQUALIZE, but the first precursor hold pins the FFE to the
@@ -561,3 +568,130 @@ yet, and the row stays open until that test passes.
        checker's ``a_hold_drift``, the model's trace check of both late
        slaves; failing (known issues): ``top_link_late_drift``,
        ``top_link_thp_late_drift``
+   * - 44
+     - DFE build, long cable at 400 MBd: TRACK runs with about 30 % of its
+       decisions wrong at an MSE of 0.35 level squared, under both
+       ``MSE_DIV_THRESH`` (1) and ``LOCK_MSE`` (0.5), and a master has no
+       lock count, so wrong symbols pass silently. A statistic of the folded
+       THP error's shape does not help either. At a folded MSE of 0.28 to
+       0.30 a healthy line has 29 to 31 % of its errors within a quarter
+       level, against 28 % for a loop at 2,500 ppm and 25 % for a lost one.
+     - high
+     - ``LOCK_MSE`` and ``MSE_DIV_THRESH`` reset to 0x002600 (0.148 level
+       squared) in both builds, in the gap between the lines that uncoded
+       PAM16 decisions hold (0.08 at most, the long cable at 200 MBd) and
+       lost loops, wrong sets and far ends the loop cannot follow (0.27 and
+       up). The long cable at 400 MBd is out of reach at reset values. It
+       trains, and each TRACK ends by divergence with ``irq``, so software
+       lowers the rate. The DFE build cannot hold that line at any setting
+       because of error propagation. The THP build holds it once software
+       raises both thresholds to 0x004C00, and the PCS's decoder judges the
+       link.
+     - ``top_thp_track_long_400_reset`` (divergence within ``DIV_COUNT``
+       plus 2^(LEAK + 1) beats, no lock), ``top_thp_track_long_400``
+       (thresholds raised, twice ``LOCK_LIMIT`` in TRACK, SNR against the
+       twin), ``top_track_hold_short_400``, ``top_track_hold_mid_400``,
+       ``top_track_hold_long_200``, ``top_thp_track_hold_short_400``,
+       ``top_thp_track_hold_mid_400``, ``top_thp_track_long_200`` (no
+       divergence, no lock loss),
+       ``top_bad_set_retrain``, ``top_thp_bad_set_retrain``,
+       ``top_track_lock_loss``, ``top_thp_track_lock_loss``,
+       ``top_track_fast_*``, ``top_thp_track_fast_2500_400``;
+       ``top_track_long_400`` still expects the DFE build to hold the line
+       and fails (known issue)
+   * - 45
+     - THP build: a slave tracking the mid-cable set takes a phase step of
+       +20 codes, past the detector's reach of -14 to +11 codes. Once the
+       interference spreads over more than a level, the modulo slicer's
+       error no longer depends on the phase, and z on u even pushes the
+       phase away from +12 to +18 codes (``python3 -m dv.model.timing_study
+       scurve``). The phase settled at 18 to 21 codes with 4,750 of 8,192
+       decisions wrong, and with ``MSE_DIV_THRESH`` at 0.297 level squared
+       the MSE count did not end TRACK within 12,400 beats, so the line
+       stayed lost.
+     - high
+     - No detector change. A step past the reach is recovered by the
+       retrain, which is what the requirements accept for a phase step.
+       ``LOCK_MSE`` and ``MSE_DIV_THRESH`` reset to 0.148 level squared in
+       both builds, so the lost loop's MSE takes lock down within about
+       500 beats and the MSE count ends TRACK with ``DIVERGE`` after
+       ``DIV_COUNT`` decisions, well inside the ``LOCK_LIMIT`` bound. With
+       ``AUTO_RETRAIN`` set the start-up runs again and reaches TRACK within
+       400,000 symbols of the step. The specification gives the reach under
+       Phase detector. A term on a linear estimate of the partner's
+       precoded value would widen the reach, but it needs a soft recursion
+       over the partner's set on every pair and is not in the RTL.
+     - ``top_thp_track_phase_step`` (+8 and -8 return by themselves, +20
+       by the retrain), ``top_track_phase_step`` for the DFE build, whose
+       outer levels keep the sign out to 40 codes
+   * - 46
+     - A slave half a symbol late, or on the long cable at 400 MBd, takes
+       the open PAM2 eyes at a phase whose detector average does not point
+       to the best one, and its phase runs away in EQUALIZE (385 codes late
+       in the half-symbol run) while the master's FFE, already in its fine
+       gears, adapts on the slave's signal. The master fails its check and
+       the link never comes up.
+     - high
+     - Partly fixed. A slave retries its acquisition when the proportional
+       path has moved its phase half a symbol since the attempt began, or
+       when the attempt reaches ``ACQ_TRY.LIMIT`` decisions without
+       settling. The retry clears the receive equalizers, restarts the gears
+       and starts half a symbol away. Until the start-up has its acquisition
+       turn the retries run inside EQUALIZE, and the master still adapts on
+       the slave's signal while they happen. The runaway of a late slave
+       comes from the integral term during the settling wait, which the
+       move rule leaves out, so only the deadline catches it, and the
+       deadline resets to 0 because the mid cable at 400 MBd does not
+       settle within 20,480 decisions of today's EQUALIZE. The late start
+       stays open (known issue).
+     - ``timing_retry_400``, ``timing_retry_200``, ``timing_retry_live_400``,
+       ``timing_thp_retry_400``, ``train_retry_400``, ``train_retry_200``,
+       the checkers' retry rules, the formal timing task, the model's trace
+       check of ``top_link_late`` and ``top_link_thp_late``
+   * - 47
+     - A slave 100 ppm off whose retry rule judged its whole phase move
+       would retry every attempt. The integral term alone turns the phase
+       half a symbol in about 5,000 symbols, before the loop settles (about
+       12,800), and the link would restart without end.
+     - high
+     - The move rule sums the proportional steps only (M in `Acquisition
+       retries`), and a retry keeps what the integral term turned. The
+       frequency is judged by the lock detector on its own.
+     - ``timing_retry_400`` and ``timing_retry_live_400`` against the unit
+       reference, the checker's ``a_move_sum`` and ``a_move_acquire``,
+       ``top_track_step_unaided``, ``top_startup_mid_400``
+   * - 48
+     - A slave 40 to 56 codes late has an open PAM2 eye, locks on PAM2 and
+       passes EQUALIZE, then loses lock or never locks in TRACK. The phase
+       moved only after a failed EQUALIZE, so every restart began at the
+       same phase.
+     - high
+     - A TRACK that ends by ``LOCK_LIMIT`` moves a slave's phase by half a
+       symbol in the first cycle of INIT or IDLE after it. A retry on the
+       PAM2 MSE is not built, because no MSE point was shown to tell these
+       phases from every good case.
+     - ``timing_retry_400`` (lock moves), ``train_retry_400``,
+       ``train_retry_200`` (the flag after the lock count, a swap and a
+       START), the checkers' ``a_lock_restart_source``; planned: a link
+       sweep over the whole symbol
+   * - 49
+     - The planned acquisition turn, with the slave's lock check at its end,
+       would fail the long cable at 400 MBd there instead of letting it
+       reach TRACK and end by divergence. In the float runs of
+       ``dv/model/turns.py`` no start phase of that line locks: the best
+       phase's MMSE SNR, 26.0 to 28.0 dB, leaves the error above the reset
+       ``LOCK_MSE``. The same runs put the other lines' worst lock, with one
+       retry, at 85,000 to 96,000 symbols, so two attempts need an
+       acquisition turn near 131,072 symbols and a deadline near 49,152.
+       Three of 240 runs (mid cable at 400 MBd from code 72, long cable at
+       200 MBd from codes 56 and 80) did not lock in two attempts, and the
+       master's receive phase settles 10 to 30 codes late of the MMSE best,
+       up to 4.9 dB below it on the short cable.
+     - high
+     - Open. The lock check at the end of the acquisition turn needs a rule
+       that passes a slave which tracks but whose PAM16 MSE will be out of
+       reach, so that the line still trains and software sees the
+       divergence, and the master's detector needs a bias toward the MMSE
+       phase or a search over it.
+     - ``dv/model/turns.py``; planned: the loop-timed start-up and
+       ``make link-sweep``

@@ -864,7 +864,8 @@ INIT, QUIET, CANCEL, EQUALIZE and TRACK, so both turns fit before EQUALIZE
 and the partner follows the same timeline. The THP build runs EXCHANGE
 between EQUALIZE and TRACK. The DFE build never enters it. In slave mode the
 timing loop acquires in EQUALIZE, once the equalizers have kept the eye open
-for a while, and tracks in TRACK as `Timing recovery`_ gives. In master mode ``phase_code``
+for a while, retries there as `Acquisition retries`_ gives, and tracks in
+TRACK as `Timing recovery`_ gives. In master mode ``phase_code``
 carries ``PHASE_CFG.MASTER_CODE``.
 
 Phases and gears
@@ -888,7 +889,11 @@ phase. With L the field ``GEAR_LEN_h`` of the phase's row h (CANCEL 0,
 EQUALIZE 1, TRACK 2), as it stands in the first cycle of the phase, gear g
 covers the beats b with ``L * (2^g - 1) <= b < L * (2^(g+1) - 1)``, and gear 7
 runs to the end of the phase. The gear is 0 in the first cycle of every
-phase, and in the cycle after beat b it is the gear of beat b + 1. For
+phase, and in the cycle after beat b it is the gear of beat b + 1. A slave's
+acquisition retry restarts the gears of EQUALIZE (see `Acquisition
+retries`_). From the cycle after the retry, b counts the beats from the
+first one with ``T0`` after the retry cycle, with the same L, while the
+phase length still counts from the first beat of EQUALIZE. For
 example, with L = 1,024 gear 1 starts at beat 1,024, gear 2 at 3,072 and gear
 7 at 130,048. A later write to ``GEAR_LEN_h`` acts from the next phase with
 that row. An L of 0 and the phases without a row (IDLE, INIT, QUIET,
@@ -1033,28 +1038,89 @@ and the sequencer restarts from the next cycle.
 
 The MSE average is cleared only in INIT, so TRACK starts from the average
 that passed the EQUALIZE check, and each divergence count starts at 0 with
-the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. In the
-DFE build the reset values (0x00C000 for ``MSE_EQ_THRESH`` and 0x010000 for
-``MSE_DIV_THRESH``) keep the EQUALIZE threshold at or below the divergence
-threshold, so every pair enters TRACK at or below it and counts only once
-TRACK raises its average above it. No register enforces the rule. With
-``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` a pair can pass EQUALIZE with
-``MSE_p`` above the divergence threshold, and its count then grows from the
-first decision of TRACK. Unless one of its updates leaves ``MSE_p`` at or
-below ``MSE_DIV_THRESH`` first, the count reaches ``DIV_COUNT`` after that
-many decisions, which sets ``DIVERGE`` and restarts as above.
+the first decision whose cycle ``T0(n + 8) + 15`` has state TRACK. Both
+builds reset ``MSE_EQ_THRESH`` (0x00C000, 0.75 level squared) above
+``MSE_DIV_THRESH``, because the PAM2 check only has to show an open eye. A
+pair that passes EQUALIZE above the divergence threshold counts from the
+first decision of TRACK, and the equalizers have ``DIV_COUNT`` decisions to
+bring its average to or below the threshold. At the reset leak an average
+that enters TRACK at the reset EQUALIZE threshold falls to 0.148 level
+squared within about 2,300 decisions on a line of 0.08. Unless one of its
+updates brings it there, the count reaches ``DIV_COUNT`` after that many
+decisions, which sets ``DIVERGE`` and restarts as above. With ``MSE_EQ_THRESH`` at or below
+``MSE_DIV_THRESH`` every pair enters TRACK at or below the threshold and
+counts only once TRACK raises its average above it. No register enforces
+either order.
 
-The THP build resets ``MSE_DIV_THRESH`` to 0x004C00 (0.297 level squared),
-because its modulo slicer folds every error into one level. A wrong set or a
-lost loop then averages near 1/3 level squared (0.33 to 0.34 measured on a
-wrong set) and never reaches one level squared, while a healthy long cable
-at 400 MBd runs near 0.2 to 0.26. The reset ``MSE_CFG.LEAK`` of 10 averages
-over about 1,000 decisions, which puts the folded average about five
-standard deviations above the threshold and a healthy long cable about four
-below it, and ``DIV_COUNT`` (4,096) asks for four such spans in a row. The
-THP build thus resets ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH``, so a pair
-that passes EQUALIZE between the two starts TRACK counting, and the
-equalizers have ``DIV_COUNT`` decisions to bring it below.
+``MSE_DIV_THRESH`` and ``LOCK_MSE`` both reset to 0x002600 (0.148 level
+squared) in both builds, in the gap between the lines that uncoded PAM16
+decisions can hold and the lines they cannot. The PAM16 slicer keeps the
+error of an inner level within one level, and the modulo slicer of the THP
+build folds every error into one level, so a line whose decisions are mostly
+wrong averages only about 1/3 level squared unless its soft values run past
+the outer levels. The two sides measure as follows. The start-ups are converted as
+``85 / 10^(SNR / 10)`` from the SNR over their last 4,000 decisions, and
+the other runs read ``MSE_p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - MSE in TRACK (level squared)
+     - Measured by
+   * - short cable, both rates
+     - 0.016 to 0.019
+     - ``make test-model_startup``
+   * - mid cable, both rates
+     - 0.026 to 0.046
+     - ``make test-model_startup``
+   * - long cable at 200 MBd
+     - 0.059 to 0.073 (0.065 to 0.078 at full size in the THP build)
+     - ``make test-model_startup``, ``make startup-acceptance-thp``
+   * - the same lines from loaded sets at 100 ppm, read every 4,096 beats
+       of a 65,536-beat TRACK
+     - short 0.015 to 0.019 and mid 0.032 to 0.043 at 400 MBd, long 0.055
+       to 0.092 at 200 MBd
+     - ``make test-top_track_hold_short_400`` and the other hold tests of
+       both builds
+   * - far end at 2,500 or 5,000 ppm, which the loop cannot follow
+     - 0.30 to 0.40 where TRACK ends, and as low as 0.27 on the way in the
+       THP build
+     - ``make test-top_track_fast_2500_400`` and the other far-end runs,
+       ``top_thp_track_fast_2500_400``, ``top_thp_track_lock_loss``
+   * - bad set swapped in while tracking
+     - 0.32 to 0.34 in the THP build (folded), 104 to 140 in the DFE build
+     - the model's replay of the ``top_thp_bad_set_retrain`` and
+       ``top_bad_set_retrain`` traces, over the last 2,048 decisions before
+       INIT
+   * - long cable at 400 MBd, from the loaded set at 100 ppm
+     - 0.22 to 0.24 in the THP build (7 % of decisions wrong), 0.51 to 0.68
+       in the DFE build (37 % wrong)
+     - ``make test-top_thp_track_long_400``, ``make test-top_track_long_400``
+
+The threshold sits near the geometric mean of 0.08 and 0.27, about 2.6 dB
+from each. At the reset ``MSE_CFG.LEAK`` of 10 the average has a time
+constant of 1,024 decisions and the variance of a plain mean over about
+2,000, so its standard deviation is the spread of ``e^2`` divided by about
+45. That is 0.0025 on a Gaussian error of 0.08 level squared and 0.0066 on
+an error spread evenly over one level (1/3 level squared), against distances
+of 0.07 and 0.12 from the threshold. ``DIV_COUNT`` (4,096) asks for four time
+constants in a row above it. Errors that come in bursts spread the average
+wider than that. The closest a healthy line came is 0.109 level squared, on
+the DFE build's long cable at 200 MBd (the model's replay of
+``top_track_hold_long_200``), 1.3 dB under the threshold.
+
+The long cable at 400 MBd is out of reach at reset values in both builds.
+The link trains and enters TRACK, and each attempt ends by divergence with
+``irq``, so software sees the line fail and lowers the rate. In the DFE
+build that line cannot be held at any setting, because about one PAM16
+decision in six is wrong there even with the frozen MMSE set, and the DFE
+feeds them back. The THP build has no error propagation, and on a long line
+(whose length the echo snapshot gives) software raises both ``LOCK_MSE`` and
+``MSE_DIV_THRESH`` to 0x004C00 (0.297 level squared). The line then holds
+TRACK with its SNR within 0.5 dB of the float twin (25.5 to 25.9 dB in
+``top_thp_track_long_400``), and the PCS's decoder, which sees the line's
+true error rate, judges the link.
 
 A slave also gives up on a timing loop that does not lock. In TRACK with
 ``CTRL.MASTER`` clear, the sequencer counts the beats in a row whose cycle
@@ -1065,14 +1131,11 @@ already past a lowered limit counts as reaching it), ``IRQ_STATUS.DIVERGE``
 is set and the sequencer restarts from the next cycle, as for the MSE count.
 A ``LOCK_LIMIT`` of 0 turns the lock count off.
 
-The MSE count alone is slow to catch a line that has lost timing. The PAM16
-slicer keeps the error of an inner level within one level, so a sampling
-instant that sweeps across the symbol gives an MSE near 1/3 level squared,
-while a healthy long cable at 400 MBd runs near 0.26 level squared. The lock
-detector tells them apart more surely, because a loop that follows its line
-locks after one wait of ``SEC_TIMING_LOCK_WAIT`` decisions, and one that
-cannot follow never locks (see `Lock detector`_). The reset limit of 32,768
-symbols is eight waits.
+The lock count catches a lost loop that the MSE count might miss on a line
+near the threshold, because a loop that follows its line locks after one
+wait of ``SEC_TIMING_LOCK_WAIT`` decisions, and one that cannot follow never
+locks (see `Lock detector`_). The reset limit of 32,768 symbols is eight
+waits.
 
 ``TRAIN_FAIL``, ``DIVERGE`` and ``TRAIN_DONE`` (set on entering TRACK) read 1
 in ``IRQ_STATUS`` from the second cycle of the state that follows the event.
@@ -1295,7 +1358,7 @@ is referred back to the canceller input, and one offset serves every cable::
     S_p  = min(80, max(-32, SC_p or SE_p))
 
 F is the upper 18 bits of the live ``F_p[FFE_PRE]`` as a signed integer
-(Q3.15, so |F| is at most 2^17). ``SC_p`` is used when the state is CANCEL
+(Q3.15, so ``|F|`` is at most 2^17). ``SC_p`` is used when the state is CANCEL
 and ``SE_p`` otherwise. An average of 0 gives ``S_p = -32``, the smallest
 value. The range -32 to 80 covers an error power from 2^-8 to 2^20
 squared sample LSBs. For example ``Ares_p = 3 * 2^14`` (a residual power of
@@ -1743,6 +1806,18 @@ initialized coefficient are zero. The writes are made as scheduled even if
 the state leaves INIT before them, and an INIT entered again (a START during
 INIT, for example) restarts the schedule from its own I.
 
+A slave's acquisition retry taken in cycle t (see `Acquisition retries`_)
+makes the receive half of these writes at the end of t + 1. Every live FFE
+is set to ``FFE_INIT.VALUE`` of t + 1 at the main tap and zero elsewhere,
+and the live DFE and, in the THP build, the training feedback filter are
+cleared, all with zero guard bits. The write wins over everything else that
+lands at the end of t + 1. The FFE, DFE and training feedback updates
+decided in t are dropped and set no overflow bit, and the first precursor
+hold of t + 1 has no effect. Updates decided from t + 1 on land on the
+cleared taps as usual. The cancellers, FEXT, the precoder, the monitors and
+the step rule's W are left alone, because echo and NEXT do not see the
+phase move.
+
 Unfolded decisions (THP build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1801,6 +1876,24 @@ A sample taken late makes z negative on average, and the loop then lowers the
 code. With a raised-cosine pulse of 25 % roll-off and random PAM16 on all four
 pairs, z averages about -1,280 per code of late sampling near the optimum.
 
+The detector has a limited reach in the THP build. Once the interference
+spreads over more than a level, the modulo slicer, which decides on every
+odd level out to 79, leaves an error that no longer depends on the phase.
+On the mid cable at 400 MBd with the equalizers frozen, z keeps the sign
+that brings the phase back from -14 to +11 codes and crosses zero near
+-14.6 and +11.6 codes. We measured this with
+``python3 -m dv.model.timing_study scurve --cable mid``, whose grid shows
+the sign change between +8 and +12 and between -12 and -16 codes, and
+with its ``scurve`` function run at single codes for the crossings. A step
+within the reach returns by itself. A step beyond it is recovered by a
+retrain, because the MSE average then rises past ``LOCK_MSE`` and lock
+falls, and the MSE count or the lock count of `Checks and events`_ ends
+TRACK with ``IRQ_STATUS.DIVERGE``. With ``CTRL.AUTO_RETRAIN`` set the
+start-up then runs again and must reach TRACK within 400,000 symbols of the
+step. The DFE build's slicer stops at level 15, and its outer levels keep
+the restoring sign out to 40 codes either way, so its steps of 8 and 20
+codes return by themselves (``top_track_phase_step``).
+
 In EQUALIZE and EXCHANGE the loop judges decision n only if its eye is open,
 which means
 that ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512,
@@ -1822,8 +1915,9 @@ pair would close it. TRACK judges every decision.
 The loop also keeps the open count E, the decisions in a row whose eye was
 open. At the end of U, if run(U) holds, decision n sets E to
 ``min(E + 1, SEC_TIMING_LOCK_WAIT)`` (4096) if its eye is open and to 0 if
-it is closed, in every state. In EQUALIZE, while ``FFE_HOLD.ENABLE`` and
-``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
+it is closed, in every state. In TRACK a closed eye counts as closed only
+at the end of a run (see `Lock detector`_). In EQUALIZE, while
+``FFE_HOLD.ENABLE`` and ``FFE_HOLD.SOURCE`` are both set in U, a decision with an open eye is taken
 only if settled(U) holds (see `Which classes run`_) or E reads 4096 in U.
 Until then the decision is judged and acquired but not taken. It updates
 S, C and E as a taken one would (see `Lock detector`_), and I, T and P as
@@ -1900,8 +1994,8 @@ decision n from cycle U + 1.
        ``GEAR_LEN_1.GAIN_GEARS``, the gear
      - U
    * - ``CTRL.MASTER``, ``train_state``, ``PHASE_CFG.MASTER_CODE``,
-       ``LOCK_CFG.WINDOW``, ``LOCK_MSE.THRESH``, and ``TIMING_CFG.PAIRS`` and
-       ``MSE_p`` for Q
+       ``LOCK_CFG.WINDOW``, ``LOCK_MSE.THRESH``, ``ACQ_TRY.LIMIT``, and
+       ``TIMING_CFG.PAIRS`` and ``MSE_p`` for Q
      - every cycle t, for the rules of that cycle
 
 In real units the proportional path moves the phase by 2^-KP_SHIFT code per
@@ -1938,11 +2032,19 @@ where F is ``SEC_TIMING_LOCK_FREQ`` (8192). Q(t) holds if ``MSE_p`` is below
 cycle t, and holds with no pair set. ``MSE_p`` is the value the register
 reads in cycle t, ``min(M_p >>> 8, 2^24 - 1)`` with M_p as it stands in t
 (see `Monitors`_). At the end of U, if run(U)
-holds, decision n updates S and C, with A and X as they stand in U::
+holds, decision n updates S, C and K, with A, X and K as they stand in U::
 
     S <- S + z(n) - (S >>> SEC_TIMING_LOCK_LEAK)    if judged    (leak 10)
     C <- min(C + 1, SEC_TIMING_LOCK_WAIT)  if judged, eye open and -X < A < X
     C <- 0                                 otherwise            (wait 4096)
+    K <- min(K + 1, SEC_TIMING_CLOSED_RUN - 1)  if the eye is closed
+    K <- 0                                 otherwise            (run 3)
+
+K is the run of closed eyes before decision n, cleared like C when the loop
+stops. In TRACK the eye of decision n counts as open for C and E while K
+reads below ``SEC_TIMING_CLOSED_RUN - 1`` in U, so only the third closed
+eye in a row, and every one after it, counts as closed. In EQUALIZE and
+EXCHANGE every closed eye counts at once.
 
 In every cycle t with run(t) and not Q(t), C(t + 1) = 0 as well, whether or
 not a decision arrives, and this overrides the update above.
@@ -1956,10 +2058,11 @@ The eye of decision n is open as `Phase detector`_ gives, in both states:
 ``|d_p(n)|`` and ``|d_p(n - 1)|`` are both below ``SEC_TIMING_GATE`` (512)
 for every pair set in ``TIMING_CFG.PAIRS`` as read for decision n, and with
 no pair set the eye is open. In EQUALIZE a decision with a closed eye is not
-judged and moves nothing but C and E. In TRACK it is taken as usual and clears C, so
-a locked loop that meets a closed eye in U shows lock low and ``lock_lost``
-in cycle U + 2. Lock therefore needs the eye open on every selected pair for
-the whole wait.
+judged and moves nothing but C, E and K. In TRACK it is taken as usual and,
+once it counts as closed, clears C, so a locked loop whose third closed eye
+in a row reaches U shows lock low and ``lock_lost`` in cycle U + 2. Lock
+therefore needs the eye open on every selected pair for the whole wait,
+apart from runs of one or two closed eyes in TRACK.
 
 ``timing_lock`` carries lock and reads as ``STATUS.LOCK``. ``lock_lost`` is a
 one-cycle event, and ``IRQ_STATUS.LOCK_LOST`` reads 1 from the cycle after
@@ -1972,20 +2075,16 @@ with an average phase error below 0.2 code and kept below 0.4 code.
 
 The MSE term catches a loop that has lost its line in the THP build. There
 the modulo slicer folds every error into one level, so a lost loop keeps
-every eye open and averages near 1/3 level squared (0.33 to 0.34 on a wrong
-set), while a healthy long cable at 400 MBd runs near 0.2 to 0.26. Its z
-then averages near zero as well, and without the term such a loop could keep
-lock while every decision is wrong. ``LOCK_MSE`` resets to 0x004C00 (0.297
-level squared) in the THP build, halfway between the two. At the reset
-``MSE_CFG.LEAK`` of 10 the average of a lost loop has a standard deviation
-of about 0.007, so it stays above the threshold, and a healthy long cable
-stays below it by about four deviations of its own. The DFE build, whose
-lost loop closes the eye on its way (see below), resets it to 0x008000 (0.5),
-which leaves the margin its long cable needs at 400 MBd. Q needs no
+every eye open and its z averages near zero, and without the term such a
+loop could keep lock while every decision is wrong. ``LOCK_MSE`` resets to
+the reset ``MSE_DIV_THRESH`` in both builds, for the reasons and with the
+margins that `Checks and events`_ gives, so a slave whose line holds TRACK
+at reset values can lock and one whose line cannot never does. Q needs no
 settling of its own, because M_p moves slowly. An error at or above the
 threshold restarts the wait like a closed eye, so lock needs Q for the whole
-wait. A lost THP loop whose average hovers at the threshold therefore does
-not take lock back in the gaps where it dips below for a moment.
+wait. A lost loop whose average hovers near the threshold therefore does not
+take lock back in the gaps where it dips below for a moment. Software that
+raises ``MSE_DIV_THRESH`` for a long line raises ``LOCK_MSE`` with it.
 
 The frequency and eye terms keep a loop whose phase keeps turning from claiming lock,
 because such a loop can hold the average of z near zero. T is the phase step
@@ -1997,28 +2096,120 @@ every excursion restarts the wait. For example, at 2,000 ppm a loop that
 follows turns the phase by about 0.26 code per symbol, which T refuses, and
 one that slips keeps restarting the wait. A far end that moves faster than the loop can
 follow at all (several thousand ppm) spins the error so quickly that the
-average can stay inside the window with T small. The eye term refuses that
-loop, because the sampling instant then sweeps across the symbol, and every
-pass near the symbol edge leaves a selected pair two levels or more off its
-decision and restarts the wait. At 2,500 ppm the phase turns by a whole
-symbol in about 400 symbols, ten times within one wait. Such a line never
-locks and is caught by the lock count of `Checks and events`_.
+average can stay inside the window with T small. The eye and MSE terms
+refuse that loop. The sampling instant then sweeps across the symbol, and
+passes near the symbol edge leave selected pairs two levels or more off
+their decisions for a run of closed eyes that restarts the wait. At 2,500
+ppm the phase turns by a whole symbol in about 400 symbols, ten times within
+one wait. Every such loop also has an MSE of 0.27 level squared or more,
+above the reset ``LOCK_MSE``. Such a line never locks and is caught by the
+lock count of `Checks and events`_.
+
+The run length keeps the eye term from dropping lock on a healthy but noisy
+line. One decision past the gate on a selected pair closes two eyes in a
+row, its own and the next, because the eye looks at d(n) and d(n - 1), and
+on such a line these decisions come singly. The DFE build's long cable at
+200 MBd, for example, puts about a dozen decisions two levels off its
+levels in 65,536 beats of TRACK, and with every closed eye counted each of
+them restarted the wait. A loop that sweeps the symbol meets runs of three
+or more near most symbol edges, but few long ones. In the unit's closed
+loop at 2,500 ppm every pass of the sweep holds at least one run of three,
+while runs of four miss some passes and runs of five miss about a third of
+them, so the run is three.
+
+The eye term alone does not refuse every spinning loop, though. A slave
+from a loaded set whose far end turns at 2,500 or 5,000 ppm at 200 MBd can
+pass a whole wait without a run of three, and it then holds every pair's
+MSE at 0.32 to 0.36 level squared. The MSE term refuses it at the reset
+``LOCK_MSE`` of 0.148. Note that software which raises ``LOCK_MSE`` toward
+0.27 level squared (see `Checks and events`_) leaves such a loop to the
+eye term, and it may then claim lock.
+
+Acquisition retries
+~~~~~~~~~~~~~~~~~~~
+
+A slave whose acquisition goes wrong does not wait for the EQUALIZE check.
+It clears its receive equalizers and starts again half a symbol away, as
+often as EQUALIZE allows. An attempt begins in the first cycle of EQUALIZE
+and again in the cycle after each retry. For the attempt the loop keeps two
+counts, both 0 in its first cycle:
+
+* A, the decisions that have reached the filter (a beat in U, open or
+  closed, taken, acquired or not judged) in cycles of the attempt,
+  saturating at 2^20 - 1,
+* M, the sum of the proportional steps ``prop`` of the decisions taken in
+  the attempt, each read as a signed 24-bit number, saturating at -2^24 and
+  2^24.
+
+A decision updates A and M at the end of its U. Both are cleared at the end
+of every cycle whose state is not EQUALIZE or in which run is false. The
+integral term is left out of M on purpose. At 100 ppm it turns the phase
+half a symbol in about 5,000 symbols, long before the loop settles, so a
+rule on the whole move would retry every attempt of a slave with a clock
+offset.
+
+A retry is wanted in cycle t if run(t) holds, the state of t is EQUALIZE,
+and either of these holds in t:
+
+* ``|M| >= 2^23`` (half a symbol),
+* ``ACQ_TRY.LIMIT`` is not 0, ``A >= LIMIT`` and settled(t) is false.
+
+The sequencer takes a wanted retry in t unless the state shown in t + 1 is
+not EQUALIZE, a restart is due in t or waits for a swap, or
+``SWAP_PENDING`` is high in t. A retry that is not taken is wanted again in
+the next cycle if its condition still holds.
+
+A retry taken in t replaces every loop update of t. At its end::
+
+    P <- (P - M + 2^23) mod 2^24
+
+with P and M as they stand in t, so the phase lands half a symbol from where
+the proportional path would have left it and keeps what the integral term
+has turned. I, T, S, C, E, A and M are cleared, settled(t + 1) is false and
+lock(t + 1) is 0, without ``lock_lost``. The decision that reaches U in t
+moves nothing and its ``ovf_timing`` is dropped. ``phase_code`` shows the
+move from t + 1. The gears of EQUALIZE restart from t + 1 (see `Phases and
+gears`_), and at the end of t + 1 the receive equalizers are cleared (see
+`Initialization`_), so every tap converges again at the new phase with the
+first precursor free until the loop settles.
+
+For example, a loop whose proportional steps have taken the phase from code
+89 down to code 24 (P at 0x300000, M at -0x820000) retries to P = 0x320000,
+code 25, which is half a symbol from code 89.
+
+``ACQ_TRY.RETRIES`` counts the retries taken, saturating at 15. It reads 0
+after ``reset`` and from the cycle after every cycle whose state is INIT, and
+a retry taken in t shows from t + 1.
+
+The deadline resets to 0, which turns it off and leaves the move rule. A
+deadline must let two attempts fit into the reset ``EQUALIZE_LEN`` of
+49,152, so it can be at most 24,576, and every good start must settle well
+before it. Inside today's EQUALIZE a slave on the mid cable at 400 MBd from
+reset values does not settle within 20,480 decisions at 0 ppm
+(``top_startup_mid_400`` retried there and then ran away), so no value meets
+both. Software that knows its line can set a deadline, and the reset value
+is to be taken again once the acquisition has a turn of its own.
 
 Starting, stopping and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the end of every cycle t in which run(t) is false, I, T, S, C and E are
+At the end of every cycle t in which run(t) is false, I, T, S, C, E and K are
 cleared, and settled(t + 1) is false. If ``CTRL.MASTER`` is set in t, P is loaded with
 ``MASTER_CODE * 2^17``, so ``phase_code`` follows ``PHASE_CFG.MASTER_CODE``
 one cycle later. Otherwise P keeps its value, except in a cycle t whose
 state is INIT or IDLE when the state of t - 1 was EQUALIZE and ``reset``
-was low in t - 1. Such a cycle
-ends an EQUALIZE that did not pass (a failed check, or a START, HALT or rate
-change during EQUALIZE), and at its end ``P <- (P + 2^23) mod 2^24``, half a
-symbol (64 codes), so ``phase_code`` shows the move from t + 1. A slave
-therefore holds its phase through IDLE, INIT, CANCEL and QUIET, and each
-acquisition starts from the phase the last one left, or half a symbol from
-it after a failed EQUALIZE, with an empty integrator and lock low.
+was low in t - 1, or when the state of t - 1 was TRACK and the lock count of
+`Checks and events`_ reached ``LOCK_LIMIT`` in that TRACK (in a cycle
+without a restart waiting for a swap). The first kind of cycle ends an
+EQUALIZE that did not pass (a failed check, or a START, HALT or rate change
+during EQUALIZE), the second a TRACK that lost its lock for good, whether
+the restart that followed came from the lock count or replaced it. At the
+end of such a cycle ``P <- (P + 2^23) mod 2^24``, half a symbol (64 codes),
+so ``phase_code`` shows the move from t + 1. A slave therefore holds its
+phase through IDLE, INIT, CANCEL and QUIET, and each acquisition starts from
+the phase the last one left, or half a symbol from it after a failed
+EQUALIZE or a TRACK ended by the lock count, with an empty integrator and
+lock low.
 
 The move is there for the start phase at which the slave's eye never opens.
 The loop takes no decision until the eye opens, so without the move such a
@@ -2027,11 +2218,15 @@ Half a symbol away from the worst phase is the best one, and a slave that
 fails there as well moves back and keeps alternating, which shows in
 ``IRQ_STATUS.TRAIN_FAIL``. Any EQUALIZE restart moves the phase, whatever
 caused it, because the cause does not matter to the next start, and the
-master, whose P follows ``PHASE_CFG.MASTER_CODE``, never moves. When the
+master, whose P follows ``PHASE_CFG.MASTER_CODE``, never moves. The move
+after TRACK serves a slave that locked on PAM2 at a phase too poor for
+PAM16 (40 to 56 codes late on the mid cable). Its PAM2 eye is open there,
+so it passes EQUALIZE and then never locks in TRACK, and without the move
+every retrain would bring it back to the same phase. When the
 loop stops, lock falls in the next cycle without ``lock_lost``, and a
 decision that reaches U after that is not taken.
 
-``reset`` clears P, I, T, S, C, E, settled, lock, ``lock_lost`` and ``ovf_timing``, so
+``reset`` clears P, I, T, S, C, E, K, settled, lock, ``lock_lost`` and ``ovf_timing``, so
 ``phase_code`` reads 0 in the first cycle after ``reset``. The loop takes no
 decision whose ``m_decision`` beat came in or before a cycle with ``reset``
 high. The detector history is data and is not reset.
@@ -2720,7 +2915,7 @@ ignore writes.
      - 23:0
      - THRESH
      - RW
-     - 010000 / 004C00
+     - 002600
      - divergence threshold (Q8.16)
    * - 0x046
      - DIV_COUNT
@@ -2879,8 +3074,23 @@ ignore writes.
      - 23:0
      - THRESH
      - RW
-     - 008000 / 004C00
+     - 002600
      - lock needs ``MSE_p`` below this on every selected pair for the whole wait (Q8.16)
+   * - 0x056
+     - ACQ_TRY
+     - 19:0
+     - LIMIT
+     - RW
+     - 0
+     - decisions an acquisition attempt of a slave may take without settling,
+       0 for no limit
+   * -
+     -
+     - 27:24
+     - RETRIES
+     - RO
+     - 0
+     - acquisition retries since INIT, saturating at 15
    * - 0x058
      - CAPTURE_CFG
      - 8:0

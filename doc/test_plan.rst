@@ -86,7 +86,10 @@ Unit tests
        ``timing_settle_200``); the gain gears of EQUALIZE keeping every eye
        closed on clean PAM2, so the wait starts after them, with
        ``GAIN_GEARS`` also raised and lowered inside the phase
-       (``timing_gain_400``, ``timing_gain_200``)
+       (``timing_gain_400``, ``timing_gain_200``); in TRACK, runs of one or
+       two closed eyes keeping lock and its wait, and the third closed eye
+       in a row restarting the wait (``timing_outlier_400``,
+       ``timing_outlier_200``)
      - in place
    * - sec_diag
      - capture with the hold, packet format, every ``empty`` value, wrap,
@@ -128,7 +131,7 @@ Unit tests
      - a ``CTRL`` write changing RATE around a swap refused with nothing
        changed (``csr_rate_swap``); no lock at 2,500 and 5,000 ppm at both
        rates (``timing_spin_2500_*``, ``timing_spin_5000_*``); a closed eye
-       restarting the lock wait; the first precursor kept at its own value
+       restarting the lock wait, in TRACK only from the third in a row; the first precursor kept at its own value
        from the loop's first decision, which with the reset ``FFE_HOLD``
        comes once the eye has been open for 4,096 decisions in a row
      - in place
@@ -297,17 +300,33 @@ Top-level tests
    * - top_counters
      - MSE, SNR and clip counters against the model, saturation and clear
      - in place
-   * - top_bad_set_retrain, top_rate_change_retrain, top_rate_change_abrupt
-     - a bad set swapped in raises divergence and retrains; a rate change
-       forces a retrain after the running wavefront, with the stream stopped
-       and running, and every ``MSE_p`` after the retrain stays below the
-       float twin's value on the same schedule plus 0.5 dB
-       (``python3 -m dv.model.retrain_bound``)
+   * - top_bad_set_retrain, top_rate_change_short,
+       top_rate_change_short_abrupt
+     - a bad set swapped in raises divergence and retrains; with 4,096-beat
+       phases a rate change forces a retrain after the running wavefront,
+       with the stream stopped and running, to 200 MBd and back. Every
+       ``MSE_p`` after the retrain stays below the float twin's value on the
+       same schedule plus 0.5 dB (``python3 -m dv.model.retrain_bound``).
+       The short EQUALIZE of the rate changes never opens its eye, so their
+       bound only shows that the retrain ran
+     - in place
+   * - top_rate_change_retrain, top_thp_rate_change_retrain
+     - a slave on the mid cable starts up from reset at 400 MBd with only the
+       alignment written, locks in TRACK, and has ``CTRL.RATE`` set to
+       200 MBd with the stream stopped around the write. The testbench's far
+       end changes rate with it and restarts its timeline, and in the THP
+       build the testbench carries the sets across EXCHANGE as software. At
+       both rates the port must reach TRACK with the slave locked within
+       400,000 symbols of the start, with every phase at its reset length,
+       then keep lock with at most 1 % symbol errors per pair over the next
+       2,048 beats. The rate change raises ``retrain_req`` once and neither
+       ``TRAIN_FAIL`` nor ``DIVERGE``. We run a slave so that the timing
+       loop must acquire again at the new rate
      - in place
    * - top_thp_frozen_{short,mid,long}_{400,200},
-       top_thp_impulse_400, top_thp_impulse_200
-     - THP build with the partner precoding, three cables, both rates, and
-       the latency with skew and MM bursts
+       top_thp_frozen_mid_400_full, top_thp_impulse_400, top_thp_impulse_200
+     - THP build with the partner precoding, three cables, both rates, one
+       case at full size, and the latency with skew and MM bursts
      - in place
    * - top_thp_wrap, top_thp_random_init, top_thp_swap_precoder,
        top_thp_fext_wrap
@@ -345,7 +364,7 @@ Top-level tests
        in EXCHANGE as above, and the timing run checks
        ``IRQ_STATUS.SET_READY``
      - in place
-   * - top_thp_track_ppm, top_thp_track_phase_step, top_thp_clip_adapt,
+   * - top_thp_track_ppm, top_thp_clip_adapt,
        top_thp_clip_swap, top_thp_bad_set_retrain, top_thp_counters,
        top_thp_irq_overflow, top_thp_track_fast_2500_400
      - the DFE-build tests without ``thp_`` on the THP build, each with its
@@ -356,8 +375,12 @@ Top-level tests
        model's precoder. The retrain after the bad set passes EXCHANGE with
        the testbench as software, with every start-up and divergence
        register at its reset value, so the THP build's reset
-       ``MSE_DIV_THRESH`` of 0.297 level squared must end TRACK on the
-       wrong set's folded error of about 1/3. The far end at 2,500 ppm
+       ``MSE_DIV_THRESH`` of 0.148 level squared must end TRACK on the
+       wrong set's folded error of about 1/3. Every ``MSE_p`` after that
+       retrain must stay below the float THP twin's value at the same point
+       plus 0.5 dB (``python3 -m dv.model.retrain_bound``), where the twin
+       passes EXCHANGE in two runs as the full-size acceptance does. The
+       far end at 2,500 ppm
        must end TRACK with lock never read, although the folded error keeps
        every eye open. Before the slave's detector pairs are selected after
        a loaded set, the testbench waits for every ``MSE_p`` to fall below
@@ -368,7 +391,34 @@ Top-level tests
        with one sample of 500 on the identity set, and ``OVF_THP`` with the
        training feedback filter at shift 0 in EQUALIZE in place of the DFE
        update
-     - in place; top_thp_track_phase_step failing (known issue)
+     - in place
+   * - top_thp_track_phase_step
+     - a THP slave tracking the mid-cable set takes steps of +8 and -8
+       codes, which lie within the detector's reach and must come back
+       within 2 codes with no symbol errors after lock, as in the DFE build.
+       A step of +20 codes lies past the reach, so ``STATUS.LOCK`` must fall
+       with ``LOCK_LOST`` within 4 x 2^LEAK beats of the step (4,096 at the
+       reset ``MSE_CFG.LEAK`` of 10) and not return in TRACK. TRACK must
+       then end with ``DIVERGE`` within ``LOCK_LIMIT`` beats (36,864 beats
+       from the step at reset values), by the lock count or the earlier MSE
+       count. The testbench takes the partner along and acts as the
+       software of both ends in EXCHANGE. The retrain, at reset values
+       except ``FFE_HOLD``, which keeps the value written from the set so
+       that the hold starts near the set's first precursor, must reach
+       TRACK within 400,000 symbols of the step, lock must read 1
+       within ``SEC_TIMING_LOCK_WAIT`` plus 4 x 2^LEAK beats of TRACK entry,
+       and the 2,048 locked beats that follow must have at most 1 % symbol
+       errors on each pair. The trace is exact against the model throughout
+     - in place
+   * - top_thp_track_step_after_cancel, top_thp_track_ppm_lock,
+       top_thp_track_ppm_200
+     - the DFE-build tests without ``thp_`` on the THP build, judged as
+       they are, on the mid-cable THP receive set and partner set. The
+       phase step of 12 codes comes in the first cycle of EQUALIZE, the
+       start-up then passes EXCHANGE with the testbench as software, and the
+       set comes in once the armed precoder swap has ended. The fresh
+       acquisitions at 100 ppm run at 400 and 200 MBd
+     - in place; top_thp_track_step_after_cancel failing (known issue)
    * - top_diag_capture_{400,200}, top_impulse_diag_{400,200}
      - snapshots of every pair, first tap, count and ``empty`` value under
        random ready, SLAVEERROR between captures and swaps, and the latency
@@ -395,7 +445,22 @@ Top-level tests
        ``make test``. The front end of the two-port testbench has the round
        trip of ``SEC_ALIGN_OFFSET`` symbols that ``DELAY_p.ALIGN`` fits at
        its reset value, at both rates
-     - in place; the long cable at 400 MBd failing (known issue)
+     - in place; the long cable at 400 MBd failing (known issue);
+       top_link_short_200 runs by name and in ``make link-sweep``, outside
+       ``make test``
+   * - top_link_trip_worst, top_link_trip_between
+     - ``top_link_short_400`` with the cable's round trip a fraction of a
+       symbol longer than whole symbols (``+round_trip_codes``), chosen so
+       that the master samples the slave's symbols at the MMSE solver's
+       worst phase of the short cable at 400 MBd (28.1 dB at phase 59,
+       against 37.5 dB at phase 125) and about halfway between in SNR. Each run
+       prints the master's sampling phase and the MMSE SNR there
+       (``dv/tb/link_phase_snr.py``) and fails if that SNR is more than
+       0.5 dB from the worst, or from the mean in dB of the worst and the
+       best. The bounds are those of ``top_link``
+     - top_link_trip_between in place, run by name outside ``make test``;
+       top_link_trip_worst failing: the master has no receive phase of its
+       own, and its MSE count ends TRACK (known issue)
    * - top_link_thp (mid cable, 400 MBd), top_link_thp_mid_200,
        top_link_thp_{short,long}_{400,200}
      - THP build, two ports from reset values with only role and rate
@@ -408,7 +473,9 @@ Top-level tests
        partner's set in the live precoder with ``SWAP_DONE`` set, and make
        at most 1 % symbol errors on each pair in TRACK, as in ``top_link``.
        Both ports' traces are replayed through the model
-     - in place; the long cable at 400 MBd failing (known issue)
+     - in place; the long cable at 400 MBd failing (known issue);
+       top_link_thp_short_200 runs by name and in ``make link-sweep``,
+       outside ``make test``
    * - top_link_thp_late_arm
      - THP build, the slave's swap armed only after EXCHANGE: ``ARM``
        answered SLAVEERROR, both ports restart at the same symbol with
@@ -428,9 +495,9 @@ Top-level tests
        with it starting 33 codes earlier than usual
        (``+slave_offset=-23``). Both ports must reach TRACK clean, as in
        ``top_link``
-     - top_link_early_200 in place; top_link_late and top_link_thp_late
-       failing: the slave fails its EQUALIZE check and restarts alone
-       (known issue)
+     - top_link_early_200 in place, run by name and in ``make link-sweep``
+       outside ``make test``; top_link_late and top_link_thp_late failing:
+       the slave's phase runs away in EQUALIZE (known issue)
    * - top_link_ppm, top_link_ppm_m100, top_link_ppm_200,
        top_link_ppm_m100_200, top_link_thp_ppm, top_link_thp_ppm_m100,
        top_link_thp_ppm_200, top_link_thp_ppm_m100_200
@@ -442,19 +509,27 @@ Top-level tests
        for the whole run. The line's flight time covers twice the drift of
        the longest run, so the far end has always sent what is sampled.
        The bounds are those of ``top_link`` and ``top_link_thp``
-     - failing: both ports fail their EQUALIZE check and restart (known
-       issue)
+     - in place; top_link_ppm_m100_200 and top_link_thp_ppm_m100_200 run
+       by name, outside ``make test``
    * - ``make link-sweep`` (outside ``make test``)
-     - the slave's start offset from -56 to 64 codes in steps of 8, DFE
-       and THP builds, mid cable at 400 and 200 MBd, each case run with the
-       checks of ``top_link`` or ``top_link_thp``. One line per case gives
-       the beat each port reached TRACK, the slave's lock beat, the symbol
-       errors per pair, the movement of ``phase_code`` and the model's
-       verdict on both traces, and any failing case fails the target
+     - the slave's start offset from -56 to 64 codes in steps of 8 at a
+       whole-symbol round trip, and the round trip's fraction from 0 to 112
+       codes in steps of 16 at offset 0, DFE and THP builds, the three
+       cables at 400 and 200 MBd, each case run with the checks of
+       ``top_link`` or ``top_link_thp`` (``SWEEP_PRODUCT=1`` runs every
+       offset at every fraction). One line per case gives the beat each
+       port reached TRACK, the slave's lock beat, the worst pair's symbol
+       errors at each port, the movement of ``phase_code``, the master's
+       sampling phase with the MMSE SNR there, the link restarts, and the
+       model's verdict on both traces, and any failing case fails the
+       target
      - in place; with the settling rule run at 400 MBd for part of the
        offsets, failing from 32 codes early and 32 codes late in the DFE
-       build and from 40 codes late and 48 codes early in the THP build
-       (known issue)
+       build and from 40 codes late and 48 codes early in the THP build,
+       and in the DFE build at 400 MBd at the round trips of 64 and 80
+       codes on the short cable and 48 to 80 codes on the mid cable, where
+       the master samples at phases 48 to 80, and in the THP build at 64
+       codes on the short cable (known issue)
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change
@@ -508,8 +583,9 @@ Top-level tests
      - in place
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
-       ``DIV_COUNT`` decisions of TRACK, and with the rule kept at the reset
-       thresholds a start-up at reset stays in TRACK below ``MSE_DIV_THRESH``
+       ``DIV_COUNT`` decisions of TRACK, and with the rule kept
+       (``MSE_EQ_THRESH`` at reset, ``MSE_DIV_THRESH`` at one level squared)
+       a start-up at reset stays in TRACK below ``MSE_DIV_THRESH``
      - in place
    * - top_cadence_irq
      - a sample beat without its symbol beat sets ``CADENCE_ERR`` and
@@ -524,11 +600,35 @@ Top-level tests
      - the slave from the loaded long-cable set at 100 ppm locks within the
        lock wait plus 4,096 beats and stays in TRACK for twice the reset
        ``LOCK_LIMIT`` without ``DIVERGE``
-     - failing: the slave does not lock and the MSE count ends TRACK
-       (known issue)
-   * - top_track_long_200, top_thp_track_long_400, top_thp_track_long_200
-     - the same long-cable run at 200 MBd and in the THP build at both
-       rates, with the THP build's reset ``MSE_DIV_THRESH`` and ``LOCK_MSE``
+     - failing: at reset values the MSE count ends TRACK, as the
+       specification now requires of this line (known issue)
+   * - top_thp_track_long_400
+     - the same run in the THP build with ``LOCK_MSE`` and
+       ``MSE_DIV_THRESH`` raised to 0x004C00 as software does for a long
+       line: TRACK for twice ``LOCK_LIMIT`` without ``DIVERGE``, trace exact
+       against the model, and the model's slicer SNR over the second half of
+       the run within 0.5 dB of the float twin of the receiver on every pair
+       (``dv.model.thp_track_twin``), the symbol errors of both printed
+     - in place
+   * - top_thp_track_long_400_reset
+     - the same line at reset thresholds: ``STATUS.LOCK`` never read 1 once
+       the pairs are selected, and TRACK ends with ``DIVERGE`` and ``irq``
+       within ``DIV_COUNT`` plus 2^(LEAK + 1) beats of the reset values,
+       the bound for any line above 0.171 level squared
+     - in place
+   * - top_track_long_200
+     - the run of ``top_track_long_400`` on the long cable at 200 MBd at reset
+       thresholds, lock drops counted and printed
+     - in place
+   * - top_track_hold_short_400, top_track_hold_mid_400,
+       top_track_hold_long_200, top_thp_track_hold_short_400,
+       top_thp_track_hold_mid_400, top_thp_track_long_200
+     - lines that PAM16 decisions hold, from the loaded set at 100 ppm with
+       every divergence and lock register at reset: lock within 2,048
+       beats and read at every poll after that, ``LOCK_LOST`` and
+       ``DIVERGE`` never set for twice ``LOCK_LIMIT`` (65,536 beats), at
+       most 1 % symbol errors per pair over the last 8,192 beats, the MSE
+       range printed
      - in place
    * - top_track_lock_loss, top_thp_track_lock_loss
      - a locked slave whose far end turns to -2,500 ppm: ``STATUS.LOCK``
@@ -541,6 +641,30 @@ Top-level tests
      - every top-level trace records each write and its response, and the
        checker compares each response with the model's judgement
      - in place
+
+Linked ports
+~~~~~~~~~~~~
+
+The linked testbench (``dv/tb/sec_tb_link.sv``) runs both ports from one
+simulation clock and models the interpolators as the front end's clocking
+by role. A slave's ``phase_code`` moves its whole sampling and transmit
+clock, so its echo and NEXT stay put while its view of the master moves. A
+master's ``phase_code`` moves its ADC's sampling phase alone. The master
+therefore samples the slave's symbols at its own code less the slave's,
+plus the fraction of a symbol that the cable's round trip leaves. That
+fraction is 0 unless a run gives ``+round_trip_codes=N`` (0 to 127), which
+makes the master sample the slave's symbols N codes later for the same
+slave phase. For example, on the short cable at 400 MBd the slave of
+``top_link_short_400`` settles 18 to 19 codes late, which leaves the master
+at phase 109 to 110 (MMSE SNR 35.5 to 35.7 dB) with N = 0, at phase 58 to
+59 (28.1 dB, the MMSE solver's worst) with N = 77 and at phase 25 to 26
+(32.8 to 32.9 dB) with N = 44.
+
+The echo and NEXT responses of the cable model are symbol-spaced, so they
+do not move when a master moves its ADC phase. This is exact while the
+master's code stays constant, as ``PHASE_CFG.MASTER_CODE`` keeps it, and a
+test in which the master's phase moves in a start-up sees its cancellers
+undisturbed by the move, which is optimistic.
 
 FEXT residual against the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -63,7 +63,8 @@ bit-accurate Python model exactly in the top-level tests, with adaptation
 running. The checker leaves a value alone where the model cannot fix it: the
 `irq` pin once an enabled cause has open timing, the `STATUS` and
 `IRQ_STATUS` fields the model does not follow cycle by cycle, `phase_code`
-after the first code the model cannot follow, write responses open around
+after the first code the model cannot follow (and with it `LOCK_LOST` and
+`OVF_TIMING`), write responses open around
 `reset_req`, and a packet whose snapshot holds a word the model cannot
 fix. The units, each with its own unit tests:
 
@@ -103,8 +104,9 @@ fix. The units, each with its own unit tests:
   both ends have armed their precoder swap), eight gears per phase each twice
   as long as the one before, per-pair MSE, SNR and cancellation monitors with
   8 fraction bits below the sample, checks, divergence (`MSE_DIV_THRESH`
-  at reset 1 level squared in the DFE build and 0.297 in the THP build,
-  whose folded error of a wrong set stays near 1/3) and retrain
+  at reset 0.148 level squared in both builds, between the lines PAM16
+  decisions hold and the lost ones, whose sliced error stays near 1/3) and
+  retrain
 - the timing loop with lock detection, driving `phase_code` in slave mode,
   which in EQUALIZE takes a decision only while the eye is open and counts
   every eye of the gain gears as closed; with the
@@ -113,15 +115,23 @@ fix. The units, each with its own unit tests:
   term already takes the frequency, and the first FFE precursor adapts
   freely until then and is held at its own live value from the first
   decision the loop takes; lock needs the detector average inside its
-  window, the eye open on every selected pair for 4,096 decisions in a row,
+  window, the eye open on every selected pair for 4,096 decisions in a row
+  (in TRACK a run of one or two closed eyes is let pass),
   a frequency term below about 490 ppm and every selected pair's MSE below
-  `LOCK_MSE` (0.5 level squared at reset, 0.297 in the THP build, where the
-  folded error of a lost loop keeps the eye open) for the whole wait, an
+  `LOCK_MSE` (0.148 level squared at reset, as `MSE_DIV_THRESH`, because
+  in the THP build the folded error of a lost loop keeps the eye open) for
+  the whole wait, an
   MSE at or above it restarting the wait as a closed eye does, so a turning
   phase or a lost THP slicer never claims it, and a slave that stays in TRACK without
   lock for `LOCK_LIMIT` symbols (reset 32,768) raises `DIVERGE` and
-  retrains; a slave whose EQUALIZE ends in a restart moves its phase by
-  half a symbol, so a start phase whose eye never opens is not tried again
+  retrains; a slave whose EQUALIZE ends in a restart, or whose TRACK ends
+  by the lock count, moves its phase by half a symbol, so a start phase
+  whose eye never opens is not tried again; inside EQUALIZE a slave retries
+  its acquisition half a symbol away, with its FFE and DFE (or training
+  feedback filter) cleared and the gears started again, once the
+  proportional path has moved its phase half a symbol since the attempt
+  began, or once the attempt has run `ACQ_TRY.LIMIT` decisions without
+  settling (reset 0, off), and counts the retries in `ACQ_TRY.RETRIES`
 - echo snapshots captured from the adapter's group reads and sent as
   Avalon-ST packets with readyLatency 1 and readyAllowance 2
 - the management slave with pipelined reads, bursts, the waitrequest
@@ -137,8 +147,11 @@ top-level run writes a trace that `python3 -m dv.model.check` replays
 through the reference model in `dv/model`, which also carries a
 floating-point twin that adapts with the same structure. A second
 testbench joins two ports, one master and one slave, through one cable and
-a front end whose round trip is 8 symbols, in either build; in the THP build
-it plays the software that carries each port's precoder set to the other.
+a front end whose round trip is 8 symbols plus any fraction of a symbol a
+run asks for, in either build. Its interpolators act by role: the slave's
+code moves its whole sampling and transmit clock, the master's moves only
+its ADC phase. In the THP build it plays the software that carries each
+port's precoder set to the other.
 SymbiYosys proves the diagnostics source, the saturating adders, the pair
 monitors, the command unit's timing, the management transport's order and
 drain, and the swap of a small canceller chain (`dv/formal`, depths under
@@ -150,7 +163,14 @@ the linked ports and the model's reduced start-up (`model_startup`) run at 64
 echo and 32 NEXT taps, on cable responses cut to that span where a test needs
 the line cancelled completely, because full size adds run time and nothing
 else to what they check. The start-up targets themselves are measured at full
-size by `make startup-acceptance`, outside CI.
+size by `make startup-acceptance`, outside CI. Six linked runs that add
+nothing over a shorter one run by name (`make test-<name>`) and as cases of
+`make link-sweep`, but not in `make test`: the short cable and the early
+start at 200 MBd (`top_link_short_200`, `top_link_early_200`,
+`top_link_thp_short_200`), -100 ppm at 200 MBd (`top_link_ppm_m100_200`,
+`top_link_thp_ppm_m100_200`) and the round trip between the best and the
+worst fraction (`top_link_trip_between`). Their figures below are from
+runs by name.
 
 ## Running
 
@@ -169,13 +189,20 @@ time-out, with elaboration beside them. `make test` prints the wall-clock
 and CPU seconds of every test. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own. The last full `.ci/run` took 84 minutes on the 8-core machine
-with the full-size THP start-up acceptance running beside it on three
-cores, and its tests took 21,067 CPU seconds in all. That run found the
-failures since listed or fixed (a filtered-error self-test that now keeps
-the table's fixed step, three unit cases lengthened for their event counts,
-a moved toggle reason and two mutant rows that follow their moved lines),
-which were rerun on their own afterwards, not in a second full run.
+of its own. The full-size THP build, added since, took 33 minutes of
+compile (1,783 CPU seconds, 2.0 GB peak in one process) with several other
+testbench builds and a layout run on the machine, where the reduced THP
+build took 24 minutes. In the last full `.ci/run`, on the otherwise idle
+8-core machine, `make test` took 80 minutes and 29,554 CPU seconds, with the
+full-size THP testbench built by its first test. It found two failures
+since fixed (`top_regs`, whose register table lacked `ACQ_TRY`, and two
+toggle reasons whose ports had moved, with a reason for the retry input of
+sec_adapt), which were rerun on their own afterwards, and six linked runs
+have since left `make test` for the sweep (2,213 CPU seconds together
+in that run). The whole run took 101 minutes, over the 90 minutes it is
+meant to keep to. Its formal proofs, coverage figures (with the toggle
+reasons fixed afterwards, over the same data), mutants (92 killed, 6 proved
+equivalent, 2 waived, none surviving) and elaboration passed.
 
 | Target | What it does |
 | --- | --- |
@@ -194,7 +221,45 @@ which were rerun on their own afterwards, not in a second full run.
 | `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
 | `make startup-rtl-full` | the same run on to 50,000 master TRACK beats, then every live echo and NEXT word of both ports read over MM and judged by `python3 -m dv.model.link_cancel` against the cable model, failing on any pair below 45 dB; outside `make test`, about 14 minutes with the build |
-| `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_JOBS=4] [SWEEP_CHECK_JOBS=2] [SWEEP_PPM=0]` | the two linked ports from reset values with the slave starting -56 to 64 codes off in steps of 8, DFE and THP builds, mid cable at both rates, up to four simulations and two model checks at a time, one line per case with the symbol errors per pair, failing on any failing case; outside `make test` |
+| `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_ROUND_TRIPS="..."] [SWEEP_PRODUCT=1] [SWEEP_CABLES="..."] [SWEEP_RATES="..."] [SWEEP_BUILDS="..."] [SWEEP_JOBS=4] [SWEEP_CHECK_JOBS=2] [SWEEP_PPM=0]` | the two linked ports from reset values, the slave starting -56 to 64 codes off in steps of 8 at a whole-symbol round trip and the round trip 0 to 112 codes over whole symbols in steps of 16 with the slave at offset 0 (`SWEEP_PRODUCT=1` runs every pair of the two), DFE and THP builds, the three cables at both rates, up to four simulations and two model checks at a time, one line per case, failing on any failing case; outside `make test`. A case takes about 1.5 minutes of simulation on an idle machine and about 3 minutes for each port's model check, so the default 276 cases take about 14 hours with four simulations and two checks at a time |
+
+The sweep was last run on a part of its default cross only, at 400 MBd
+with the slave at offset 0, two simulations and two model checks at a time
+on the shared machine. The DFE build ran the short cable at the eight round
+trips (`make link-sweep SWEEP_BUILDS=dfe SWEEP_CABLES=short SWEEP_RATES=400
+SWEEP_OFFSETS=0 SWEEP_JOBS=2 SWEEP_CHECK_JOBS=2`) and the mid cable at 48,
+64 and 80 codes (the same with `SWEEP_CABLES=mid SWEEP_OFFSETS=
+SWEEP_ROUND_TRIPS="48 64 80"`), and the THP build ran the short cable at 64
+and 80 codes. The slave's phase moved 15 codes in every DFE short-cable
+case, none in the mid-cable cases and -6 codes in the THP cases, so the
+round trip alone set the master's phase. The SNR is the cable's MMSE SNR
+at the master's phase (`python3 dv/tb/link_phase_snr.py --curve short 400`
+prints the whole curve, 28.1 to 37.5 dB on the short cable and 28.2 to
+34.1 dB on the mid cable).
+
+| Build, cable | Round trip (codes) | Master's phase | MMSE SNR (dB) | Both in TRACK at beat | Slave locked (beats into TRACK) | Worst pair's wrong decisions of 2,048, master / slave | Link restarts | Traces | Verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| DFE, short | 0 | 113 | 36.1 | 246,025 | 158 | 0 / 0 | 0 | exact | pass |
+| DFE, short | 16 | 1 | 37.2 | 246,025 | 158 | 0 / 0 | 0 | exact | pass |
+| DFE, short | 32 | 17 | 34.3 | 246,025 | 158 | 0 / 0 | 0 | exact | pass |
+| DFE, short | 48 | 33 | 31.7 | 246,025 | 158 | 6 / 0 | 0 | exact | pass |
+| DFE, short | 64 | 49 | 29.7 | 246,025 | 158 | 1,926 / 1,711 | 1 | exact | fail |
+| DFE, short | 80 | 65 | 28.8 | 246,025 | 158 | 1,933 / 1,711 | 1 | exact | fail |
+| DFE, short | 96 | 81 | 31.4 | 246,025 | 158 | 8 / 0 | 0 | exact | pass |
+| DFE, short | 112 | 97 | 33.8 | 246,025 | 158 | 0 / 0 | 0 | exact | pass |
+| DFE, mid | 48 | 48 | 28.4 | 246,025 | 158 | 1,924 / 1,715 | 1 | exact | fail |
+| DFE, mid | 64 | 64 | 29.3 | 246,025 | 158 | 1,932 / 1,715 | 1 | exact | fail |
+| DFE, mid | 80 | 80 | 31.2 | 246,025 | 158 | 21 / 0 | 0 | exact | fail |
+| THP, short | 64 | 69 | 29.4 | 254,217 | 158 | 1,937 / 1,933 | 1 | exact | fail |
+| THP, short | 80 | 85 | 32.0 | 254,217 | 158 | 0 / 0 | 0 | exact | pass |
+
+In the cases that restart, the master passes EQUALIZE, and its MSE count
+then raises `DIVERGE` about 4,120 beats into TRACK, so the PCS takes the
+slave along and the decisions counted afterwards are those of a new
+start-up. On the mid cable at phase 80 the link holds TRACK, but the
+master makes 21 wrong decisions of 2,048 on one pair, just over the 1 %
+bound. The other offsets, cables and rates, and the THP build's other
+round trips, have not been swept.
 
 Mutant rows are drawn with `dv/mutants/draw.sh COUNT TEST MODULE...`, which
 only appends. A new row is pending and becomes active once its unit's own
@@ -221,7 +286,7 @@ the armed precoder swap, EXCHANGE, the slicer term, the THP carry-save tree,
 the write hold's hazard, the echo swap mark, the MSE term of the lock wait and the settling wait's acquisition. Only m082 (the lock count
 compared one beat late) survived at first, because the train testbench held
 `LOCK_LIMIT` at 0, and `train_diverge_400` now runs the lock count. The table
-holds 96 rows: 88 active, 6 proved equivalent and 2 waived.
+holds 100 rows: 92 active, 6 proved equivalent and 2 waived.
 
 m073 and m071 survive every test and are proved equivalent to the unchanged units. m073 reads
 the FEXT rebuild's 200 MBd tail from `history_next`, which differs from the
@@ -260,6 +325,7 @@ specification.
 | Sample-to-decision latency with snapshots and diagnostics backpressure beside the MM bursts, both rates | 12 cycles + 8 symbols | `make test` (`top_impulse_diag_400`, `top_impulse_diag_200`) |
 | THP build latency with skew and MM bursts, both rates, and with snapshots under diagnostics backpressure beside them | 12 cycles + 8 symbols | `make test` (`top_thp_impulse_400`, `top_thp_impulse_200`, `top_thp_impulse_diag_400`, `top_thp_impulse_diag_200`) |
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
+| The same at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd | exact, partner modulo count nonzero on 5,601 of 25,404 decisions | `make test` (`top_thp_frozen_mid_400_full`) |
 | Start-up from reset values as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd, only the alignment written: `train_state`, `phase_code`, decisions and soft values | exact against the model, lock in TRACK, at most 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.058 level squared | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
@@ -267,6 +333,7 @@ specification.
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_short_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`) |
 | Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 246,281, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 0 of 8,192 master and 1 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model | `make test-top_link_mid_400_full` |
 | Two linked ports whose clocks are 100 ppm apart from reset, the slave slow or fast, mid cable, both rates, both builds, 64 echo and 32 NEXT taps | both ports pass EQUALIZE (MSE near its end 0.063 to 0.098 level squared at 400 MBd in the DFE build, the THP slave up to 0.129, against 0.75), both in TRACK, the slave locked in TRACK (158 beats in at +100 ppm, 400 MBd, DFE build), at most 1 % symbol errors on each pair over the last 2,048 beats (none at +100 ppm, 400 MBd, DFE build), both traces exact against the model. The slave takes the frequency on its integral term while the settling wait holds back the proportional step | `make test` (`top_link_ppm`, `top_link_ppm_m100`, `top_link_ppm_200`, `top_link_ppm_m100_200`, `top_link_thp_ppm`, `top_link_thp_ppm_m100`, `top_link_thp_ppm_200`, `top_link_thp_ppm_m100_200`) |
+| Two linked ports on the short cable at 400 MBd from the usual start, the round trip 44 or 77 codes over whole symbols, so that the master samples the slave at phase 25 to 26 (MMSE SNR 32.8 to 32.9 dB) or 58 to 59 (28.1 dB, the solver's worst) | at phase 25 to 26 both ports in TRACK at beat 246,025, the slave locked 158 beats in, 1 of 2,048 master decisions wrong on two pairs and none at the slave, master MSE 0.067 to 0.085 level squared, both traces exact against the model. At phase 58 to 59 both ports reach TRACK, the master's MSE count raises `DIVERGE` about 4,120 beats in, and the PCS takes the slave along, both traces exact | `make test` (`top_link_trip_between`, `top_link_trip_worst` failing) |
 | Both builds, mid cable, 400 MBd: after a clean start-up the slave, then the master, alone ends TRACK on its MSE count (`MSE_DIV_THRESH` 0), and the testbench's PCS takes the partner along with `CMD.START` | the partner shows INIT five cycles after the requester in every round, with no `retrain_req`, `DIVERGE` or `TRAIN_FAIL` of its own, both ports back in TRACK about 246,000 beats after each restart (THP build: both leave EXCHANGE five cycles apart, each with the other's set live), the slave locked 158 beats into TRACK, no wrong decision on any pair over the last 2,048 beats, both traces exact against the model | `make test` (`top_link_alone`, `top_link_thp_alone`) |
 | Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
@@ -275,6 +342,7 @@ specification.
 | Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms), against bounds of 12,000 symbols and 2 codes rms | `make test` (`timing_drift_400`, `timing_drift_200`) |
 | Far ends at 2,500 and 5,000 ppm, unit closed loop, both rates | no lock | `make test` (`timing_spin_2500_400`, `timing_spin_2500_200`, `timing_spin_5000_400`, `timing_spin_5000_200`) |
 | Fresh acquisition at 100 ppm in TRACK, slave, 64 echo and 32 NEXT taps, `STATUS.LOCK` polled every 128 beats | lock 4,144 beats after the loop restarts at 400 MBd, 4,140 at 200 MBd | `make test` (`top_track_ppm_lock`, `top_track_ppm_200`) |
+| THP build, the same from the mid-cable THP set and partner set | lock 4,144 beats after the loop restarts at 400 MBd and 4,140 at 200 MBd, sampling position within 1 code of 0, 0 symbol errors in 57,344 decisions after lock at either rate, traces exact against the model | `make test` (`top_thp_track_ppm_lock`, `top_thp_track_ppm_200`) |
 | Diagnostics source: ready window, beat order, framing and progress under any ready pattern | proved, unbounded | `make formal` |
 | Coefficient updates of the canceller groups, FFE and DFE, ingress trim and timing integrator: each result the exact value clipped to its width (for updates, coefficient plus or minus step and dither carry), the overflow event exactly when it clips; clip counters stop at 0xFFFF; sticky bits set the cycle after their event | proved, unbounded | `make formal` (`sec_saturation`) |
 | Command unit at 8 echo taps: SWAP marks, SWAP_PENDING, CAPTURE and START act in their specified cycles | proved, unbounded | `make formal` (`sec_csr_ctl`) |
@@ -298,37 +366,42 @@ specification.
 | The same start-ups: slicer SNR (model / twin / MMSE bound), symbol errors in the last 4,000 decisions | short 36.5 to 37.3 / 36.5 to 37.3 / 37.3 to 38.2 dB; mid 32.7 to 35.1 / 32.7 to 35.1 / 33.8 to 36.0 dB; long 200 MBd 30.7 to 31.6 / 30.7 to 31.5 / 31.7 to 32.5 dB, none wrong on these; long 400 MBd 24.4 to 25.0 / 24.2 to 24.8 / 26.5 to 27.3 dB with 0.28 to 0.30 of the decisions wrong in the model and 0.27 to 0.34 in the twin (limit 0.1) | `make test` (`model_startup`, failing on the long cable's decisions at 400 MBd) |
 | Start-up from reset at full size (320 echo and 128 NEXT taps, uncut responses), master, 400,000 symbols, nothing written but role and rate, every check live: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.4 to 41.6 / 41.5 to 42.8 / 41.2 to 42.4 / 47.0 to 47.7 dB at 400 MBd and 40.7 to 41.2 / 41.4 to 42.3 / 40.7 to 41.8 / 46.6 to 47.3 at 200; mid 43.6 to 44.8 / 44.0 to 45.8 / 44.3 to 45.4 / 51.2 to 51.9 and 43.4 / 43.5 to 44.4 / 44.0 to 44.6 / 49.9 to 50.5; long 200 MBd 45.1 to 46.2 / 45.5 to 47.0 / 45.2 to 46.7 / 52.5 to 53.3 (passes); long 400 MBd 37.4 to 37.9 / 37.1 to 39.9 / 36.7 to 39.8 / 53.2 to 53.9 with its PAM2 eye open (target 45 dB; the quarter-bit twin within 1 dB of the exact one on every pair) | `make startup-acceptance` (failing) |
 | The same: cancellation at the end of CANCEL and of EQUALIZE (exact-rule twin / weighted bound), the CANCEL check's ratio in the exact-rule twin, slicer SNR (model / quarter-bit twin / MMSE bound), symbol errors from TRACK entry, TRACK entry | short 34.8 to 36.2 / 44.4 to 45.5 and 35.7 to 37.2 / 44.6 to 45.7 dB, ratio 30.7 to 32.2 dB, SNR 36.1 to 37.0 / 36.2 to 37.1 / 37.3 to 38.2 dB, 0 errors; mid 37.4 to 39.5 / 47.9 to 49.7 and 38.7 to 40.8 / 48.1 to 49.9, ratio 33.9 to 35.8, SNR 32.4 to 34.9 / 32.4 to 34.9 / 33.7 to 36.0, 0 to 1 errors; long 200 MBd 38.4 to 39.3 / 50.3 to 51.0 and 40.5 to 41.6 / 50.6 to 51.3, ratio 35.9 to 36.4, SNR 30.4 to 31.2 / 30.5 to 31.2 / 31.7 to 32.4, 11 to 34 errors; long 400 MBd 36.0 to 39.4 / 51.3 to 52.0 and 38.8 to 40.8 / 51.5 to 52.2, ratio 35.1 to 36.8, SNR 23.6 to 23.9 / 23.6 to 24.0 / 26.3 to 27.2, 78,952 to 83,475 errors (about 30 % of TRACK); every case in TRACK at symbol 246,280 | `make startup-acceptance` (failing) |
-| THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.6 to 41.2 / 41.1 to 42.4 / 41.3 to 42.6 / 46.9 to 47.6 dB at 400 MBd and 40.1 to 41.1 / 41.1 to 42.2 / 40.5 to 41.8 / 46.5 to 47.2 at 200; mid 43.6 to 45.0 / 44.3 to 46.0 / 44.2 to 45.6 / 51.1 to 51.9 and 43.1 to 43.8 / 43.7 to 44.3 / 43.7 to 44.6 / 49.9 to 50.4; long 200 MBd 45.3 to 45.9 / 46.0 to 47.1 / 44.9 to 46.4 / 52.4 to 53.3 (passes); long 400 MBd: the model's TRACK ends in `DIVERGE` (its MSE above the THP reset `MSE_DIV_THRESH` of 0.297) and retrains twice, so its cancellers end cleared, while the twins reach 38.7 to 42.1 / 38.5 to 42.0 against a bound of 53.4 to 54.1 (target 45 dB) | `make startup-acceptance-thp` (failing) |
+| THP build start-up from reset at full size, master, the partner precoding with our set from TRACK: cancellation per pair at 400,000 symbols (model / float twin with the exact step rule / the same with the quarter-bit rule / weighted least-squares bound) | short 40.6 to 41.2 / 41.1 to 42.4 / 41.3 to 42.6 / 46.9 to 47.6 dB at 400 MBd and 40.1 to 41.1 / 41.1 to 42.2 / 40.5 to 41.8 / 46.5 to 47.2 at 200; mid 43.6 to 45.0 / 44.3 to 46.0 / 44.2 to 45.6 / 51.1 to 51.9 and 43.1 to 43.8 / 43.7 to 44.3 / 43.7 to 44.6 / 49.9 to 50.4; long 200 MBd 45.3 to 45.9 / 46.0 to 47.1 / 44.9 to 46.4 / 52.4 to 53.3 (passes); long 400 MBd: the model's TRACK ends in `DIVERGE` (its MSE above the `MSE_DIV_THRESH` of 0.297 that the THP build then reset to, and the present 0.148 is lower still) and retrains twice, so its cancellers end cleared, while the twins reach 38.7 to 42.1 / 38.5 to 42.0 against a bound of 53.4 to 54.1 (target 45 dB) | `make startup-acceptance-thp` (failing) |
 | The same: slicer SNR (model / float twin with the step table / MMSE bound), symbol errors from TRACK entry | short 36.2 to 37.0 / 36.0 to 36.9 / 37.3 to 38.2 dB at 400 MBd and 36.6 to 36.9 / 36.6 to 36.8 / 37.9 to 38.1 at 200, no errors; mid 32.4 to 33.4 / 32.3 to 33.4 / 33.7 to 34.6, 3 to 4 errors, and 33.8 to 34.7 / 33.8 to 34.6 / 35.2 to 36.0, 2 to 3; long 200 MBd 30.4 to 31.2 / 30.4 to 31.3 / 31.7 to 32.4, 10 to 24; long 400 MBd 22.4 to 23.8 in the model against 24.6 to 25.2 in the quarter-bit twin (26.3 to 27.2 MMSE), with about 14,000 to 24,000 of the twin's TRACK decisions wrong; every case in TRACK at symbol 254,472 | `make startup-acceptance-thp` (failing) |
 | Raw echo over the ADC noise, weakest pair, with 10 dB of front-end echo rejection | short 32.5 and 32.1 dB, mid 36.6 and 35.6 dB, long 39.0 and 38.0 dB (400 and 200 MBd) | `python3 -m dv.model.bound` |
 | Tracking from a loaded set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_track_ppm`) |
 | Phase steps of +8, -8, +20 and -20 codes while tracking | 0 symbol errors after each step, the sampling position back within 2 codes of where it was | `make test` (`top_track_phase_step`) |
-| Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, at most 32 symbol errors per pair in each interval of 8,192 decisions from the noise (bound 1 % per pair) | `make test` (`top_track_drift_long`) |
+| Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, at most 27 symbol errors per pair in each interval of 8,192 decisions from the noise (bound 1 % per pair) | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,165 of 1,165 lines, 646 of 648 branches | `make COVERAGE=1 test`, `make coverage` |
-| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,250 of 1,250 lines, 692 of 694 branches | `make COVERAGE=1 test`, `make coverage` |
-| Cover points of the test plan | 40 of 40 hit (30 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
-| Module ports toggled on every bit both ways | DFE 903 of 916, THP 928 of 944; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after 2 exclusions | 1,270 of 1,270 lines, 743 of 746 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests and every unit test), after 2 exclusions | 1,355 of 1,355 lines, 789 of 792 branches | `make COVERAGE=1 test`, `make coverage` |
+| Cover points of the test plan | 40 of 40 hit (28 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
+| Module ports toggled on every bit both ways | DFE 977 of 1,008, THP 1,008 of 1,036; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
-| Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_retrain`, `top_rate_change_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
+| Slave start-up from reset values at 400 MBd, mid cable, 64 echo and 32 NEXT taps, then `CTRL.RATE` set to 200 MBd in TRACK with the stream stopped 64 cycles and the far end changing rate with us, retrain at reset values | TRACK 246,024 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.048 to 0.062 level squared, one `retrain_req`, trace exact against the model. The start-up before it reached TRACK at beat 246,025 and lock 30 beats later, with no error over 2,048 beats. The run took 981 s wall and 296 s CPU on a loaded machine, 377 s and 103 s of it in simulation | `make test-top_rate_change_retrain` |
+| THP build, the same slave start-up and rate change, the testbench carrying the sets across EXCHANGE as software and the partner precoding nothing from the change until it has our new set | TRACK 254,216 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.039 to 0.048 level squared, one `retrain_req`, trace exact against the model, which follows `phase_code` up to the rate change and leaves the loop open from there. The start-up before it reached TRACK at beat 254,217 and lock 4,470 beats later, with no error over 2,048 beats. The run took 368 s wall and 362 s CPU, 113 s and 109 s of it in simulation | `make test-top_thp_rate_change_retrain` |
+| Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_short`, `top_rate_change_short_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
-| THP build, phase steps of +8, -8, +20 and -20 codes while tracking | +8 and -8 back within 2 codes with 0 symbol errors; after the +20 step the phase stays at 18 to 21 codes with 4,750 of 8,192 decisions wrong and lock never returns, and the MSE count does not end TRACK within the 12,400 beats before the -20 step, which brings the phase back to 0 (fails) | `make test` (`top_thp_track_phase_step`, known issue) |
-| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.297 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,219 beats after the swap (bound 20,000), TRACK again 194,897 beats after it (bound 400,000), trace exact against the model; MSE 0.039 to 0.051 after the retrain (bound 0.297, the reset `MSE_DIV_THRESH`) and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`) |
+| THP build, phase steps of +8, -8 and +20 codes while tracking from the mid-cable set, 64 echo and 32 NEXT taps, then the retrain at reset values with `AUTO_RETRAIN` set | +8 and -8 back within 0.1 code on average with lock held and 0 symbol errors in 8,192 decisions; after +20 (past the detector's reach) `STATUS.LOCK` read 0 with `LOCK_LOST` 520 beats after the step (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 6,256 beats after it (MSE count, bound 36,864), one `retrain_req`, TRACK again 260,472 beats after the step (bound 400,000), lock read 52 beats into TRACK (bound 8,192), sampling position -1.45 codes on average and 0 symbol errors per pair in the 2,048 locked beats that follow (bound 1 %), trace exact against the model (318,423 decision beats); 194 s wall and 188 s CPU with the model check | `make test` (`top_thp_track_phase_step`) |
+| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.148 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,198 beats after the swap (bound 20,000), TRACK again 260,412 beats after it (bound 400,000), trace exact against the model; MSE 0.039 to 0.051 after the retrain (bound 0.0568, the float THP twin's 0.039 to 0.051 at the same point plus 0.5 dB) and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`), bound from `python3 -m dv.model.retrain_bound` |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
-| A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at the build's reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 156 beats after the offset (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 33,012 beats after it (lock count, bound 36,864), one `retrain_req` and TRACK again 45,433 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 2,288 beats after the offset and never 1 again in TRACK, TRACK left 6,728 beats after it (MSE count) and TRACK again 27,358 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
-| THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, divergence registers and `LOCK_MSE` at reset, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192), no `DIVERGE`, still in TRACK after 65,536 beats, trace exact against the model; `STATUS.LOCK` read low 5 times on the way and MSE 0.222 to 0.239 level squared at the end, against the `LOCK_MSE` and `MSE_DIV_THRESH` resets of 0.297 | `make test` (`top_thp_track_long_400`) |
-| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | no lock, the lost loop's MSE at 0.308 to 0.315 level squared, TRACK left by the MSE count 6,710 beats after the offset began (bound 40,960), trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
-| Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (32,906 at 400 MBd, 33,007 at 200 MBd); MSE 0.36 to 0.39 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
+| A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at their reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 312 beats after the offset (bound 4,096; 104 when every closed eye counted) and never 1 again in TRACK, `DIVERGE` and TRACK left 4,456 beats after it (MSE count, bound 36,864), one `retrain_req` and TRACK again 16,915 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 520 beats after the offset and never 1 again in TRACK, TRACK left 4,664 beats after it (MSE count) and TRACK again 25,325 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
+| THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, `LOCK_MSE` and `MSE_DIV_THRESH` raised to 0x004C00 as software does for a long line, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192) and low 5 times on the way, no `DIVERGE`, still in TRACK after 65,536 beats, MSE 0.222 to 0.241 level squared at the end, trace exact against the model; slicer SNR over the last 34,374 decisions 25.80, 25.90, 25.47 and 25.56 dB against 25.81, 25.91, 25.47 and 25.57 dB in the float twin of its receiver (bound 0.5 dB), symbol errors 2,042, 1,936, 2,602 and 2,427 against the twin's 2,042, 1,924, 2,596 and 2,395 | `make test` (`top_thp_track_long_400`) |
+| THP build, the same line with every threshold at reset | `STATUS.LOCK` never read 1 once the pairs are selected, `DIVERGE` with `irq` and TRACK left 4,108 beats after the reset values are written (bound 6,144, `DIV_COUNT` plus 2^(LEAK + 1)), MSE 0.44 to 0.46 then, 541 of 8,192 decisions wrong in the first 2,048 beats, trace exact against the model | `make test` (`top_thp_track_long_400_reset`) |
+| THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | no lock, the lost loop's MSE at 0.300 to 0.317 level squared, TRACK left by the MSE count 4,342 beats after the offset began (bound 40,960), trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
+| Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (4,194 at 400 MBd, 4,165 to 4,303 at 200 MBd, by the MSE count); MSE 0.32 to 0.40 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
+| Lines that PAM16 decisions hold, slave from the loaded set at 100 ppm, every divergence and lock register at reset, 65,536 beats of TRACK | short and mid cables at 400 MBd and the long cable at 200 MBd in both builds: lock read 138 to 148 beats in and at every poll after, `LOCK_LOST` and `DIVERGE` never set; over the last 8,192 beats no symbol error on the short and mid cables, 1 to 4 per pair on the long one in the THP build and 13 to 38 per pair in the DFE build (bound 1 %); MSE 0.015 to 0.019 (short), 0.032 to 0.043 (mid) and 0.055 to 0.092 (long) level squared | `make test` (`top_track_hold_short_400`, `top_track_hold_mid_400`, `top_track_hold_long_200`, `top_thp_track_hold_short_400`, `top_thp_track_hold_mid_400`, `top_thp_track_long_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | MSE below `LOCK_MSE` 4,418 beats after the swap, lock read 3,996 beats after that, sampling position -0.05 codes on average, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
+| THP build, the same with the mid-cable THP set, a step of +12 codes, EXCHANGE passed with the testbench as software | the phase stays at 12 codes through EQUALIZE and EXCHANGE, some `MSE_p` still above `LOCK_MSE` 8,192 beats after the swap, then the loop walks on to 16 to 22 codes (19.2 on average) with no lock, 4,652 of 8,192 decisions wrong and MSE 0.30 to 0.33 level squared at the end (fails), trace exact against the model | `make test` (`top_thp_track_step_after_cancel`, known issue) |
 | sec_ffe at full size, worst setup slack | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size (DFE build), worst setup slack | +140.6 ps, 210,701 cells, 26,251 um2 | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
-| sec_adapt at full size, worst setup slack | +245.0 ps, 350,639 cells, 41,401.9 um2 | `make synth UNIT=sec_adapt` |
-| sec_train (DFE build), worst setup slack | +355.2 ps, 40,820 cells, 4,748.3 um2 | `make synth UNIT=sec_train` |
-| sec_timing, worst setup slack | +883.4 ps, 9,142 cells, 1,100.7 um2 | `make synth UNIT=sec_timing` |
+| sec_adapt at full size, worst setup slack | +209.0 ps, 349,298 cells, 41,247.1 um2 | `make synth UNIT=sec_adapt` |
+| sec_train (DFE build), worst setup slack | +321.3 ps, 41,803 cells, 4,865.8 um2 | `make synth UNIT=sec_train` |
+| sec_timing, worst setup slack | +593.8 ps, 9,889 cells, 1,196.2 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,524.2 ps, 43,254 cells, 5,694.4 um2 | `make synth UNIT=sec_diag` |
 | sec_thp (precoder) at full size, worst setup slack | +480.4 ps, 145,325 cells, 17,615 um2 | `make synth UNIT=sec_thp` |
 | sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +142.0 ps, 106,871 cells, 13,567.9 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
@@ -336,17 +409,17 @@ specification.
 | sec_adapt_group at full size with the step rule's scaled steps (RULE 1), worst setup slack | +542.7 ps, 30,811 cells, 3,504.9 um2 | `make synth UNIT=sec_adapt_group PARAMS="-set RULE=1"` |
 | sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
-| sec_csr (DFE build), worst setup slack | +1,040.0 ps, 16,397 cells, 2,223.6 um2 | `make synth UNIT=sec_csr` |
+| sec_csr (DFE build), worst setup slack | +987.9 ps, 16,686 cells, 2,249.0 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (one victim pair adapted), worst setup slack | 24,341 cells after synthesis in `make pnr UNIT=sec_adapt`, laid out below; two victim pairs synthesize to 42,072 cells | `make pnr UNIT=sec_adapt` |
-| sec_train at its layout sizes (three pair monitors), worst setup slack | +318.1 ps, 31,653 cells, 3,689.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
+| sec_train at its layout sizes (three pair monitors), worst setup slack | +250.1 ps, 31,558 cells, 3,661.7 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
 | sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +894.7 ps, 30,635 cells, 3,677.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
 | sec_txhist, DFE build, at its layout sizes (lags 0 to 15), worst setup slack | +1,229.2 ps, 30,081 cells | `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set LAG_BITS=4"` |
 | sec_ingress, worst setup slack | +1,073.0 ps, 11,919 cells, 1,548.4 um2 | `make synth UNIT=sec_ingress` |
 | sec_txhist at full size, worst setup slack | +1,146.0 ps, 104,739 cells, 12,309.2 um2 (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
-| Whole block, THP build, place-and-route sizes, worst setup slack | +295.1 ps, 1,086,595 cells, 135,666.5 um2 (modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 7 min and 4.7 GB with four test builds beside it | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +371.9 ps, 683,198 cells, 87,025.0 um2 (the FFE update sign register to an FFE tap's `live_reg`), 36 min and 3.3 GB with four test builds beside it, on the RTL before the first-precursor drift, the settling wait's acquisition and the closed-eye run were added | `make synth-top` |
+| Whole block, THP build, place-and-route sizes, worst setup slack | +132.9 ps, 1,091,035 cells, 136,175.4 um2 (a modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 10 min and 4.7 GB with the DFE build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top BUILD_KIND=thp` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +408.5 ps, 688,053 cells, 87,684.9 um2 (a management register of sec_csr to a raw-power monitor's accumulator in sec_train), 35 min and 3.3 GB with the THP build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
@@ -359,22 +432,24 @@ net routed and no router DRC violation.
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
 | sec_diag (`ECHO_TAPS=16`) | 5,804 | 858 | 52 % | +1,289.9 / +1,690.8 ps | +14.0 / +35.4 ps |
-| sec_timing | 8,825 | 1,080 | 51 % | +791.7 / +1,474.9 ps | +22.4 / +32.9 ps |
+| sec_timing | 9,889 | 1,217 | 51 % | +518.0 / +1,048.7 ps | +18.8 / +34.5 ps |
 | sec_slicer_modulo (placed at 45 % for its 2,008 pins) | 9,644 | 1,143 | 49 % | +84.4 / +1,114.1 ps | +35.5 / +34.6 ps |
 | sec_ingress | 11,919 | 1,590 | 52 % | +1,127.3 / +1,619.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
-| sec_csr | 16,022 | 2,330 | 54 % | +745.5 / +1,432.5 ps | +33.1 / +26.4 ps |
+| sec_csr | 16,686 | 2,414 | 54 % | +786.5 / +1,433.0 ps | +28.9 / +30.2 ps |
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,578.7 ps | +35.9 / +35.2 ps |
 | sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,949 | 2,881 | 51 % | +441.5 / +1,256.5 ps | +21.4 / +32.7 ps |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
 | sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`) | 30,081 | 3,208 | 49 % | +723.9 / +1,413.6 ps | +49.7 / +50.8 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`) | 30,635 | 3,726 | 51 % | +629.5 / +1,369.6 ps | +46.2 / +30.4 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, three pair monitors) | 31,267 | 3,681 | 51 % | +102.8 / +855.4 ps | +47.8 / +31.8 ps |
-| sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 33,409 | 4,173 | 51 % | +413.1 / +1,264.1 ps | +45.4 / +26.9 ps |
+| sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 34,598 | 4,284 | 51 % | +319.0 / +1,218.9 ps | +46.9 / +28.5 ps |
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,341 | 3,282 | 22 % | +686.3 / +1,265.4 ps | +41.2 / +31.1 ps |
 
-sec_diag, sec_ingress, sec_slicer_lane and sec_cancel_chain have not changed
-since their layouts.
+sec_diag, sec_ingress, sec_slicer_lane, sec_cancel_chain, sec_ffe_pair,
+sec_timing and sec_csr have not changed since their layouts. sec_train and
+sec_adapt have changed since theirs (the acquisition retries and the
+`ACQ_TRY` register), so their rows describe the earlier RTL.
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
@@ -461,6 +536,61 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the slave locked 158 beats in, 0 of 8,192 master and 1 of 8,192 slave
   decisions wrong in the last 2,048 beats, both traces exact against the
   model.
+- The master has no receive phase of its own yet. In a loop-timed link the
+  slave's loop picks its own phase, and the cable's round trip then fixes
+  where the master samples the slave's symbols, while the master's
+  `phase_code` holds `PHASE_CFG.MASTER_CODE`. A symbol-spaced FFE on the
+  short cable at 400 MBd reaches 37.5 dB of MMSE SNR at the best phase and
+  28.1 dB at the worst, where the MMSE set's MSE (0.131 level squared) is
+  barely under `MSE_DIV_THRESH` (0.148). With the round trip set so that
+  the master samples at the worst phase (`top_link_trip_worst`), both
+  ports reach TRACK, but the master's MSE count raises `DIVERGE` about
+  4,120 beats in and the link restarts. In the sweep on that cable the
+  master fails at phases 49 and 65 (29.7 and 28.8 dB) and passes at 33 and
+  81 (31.7 and 31.4 dB, up to 8 wrong decisions of 2,048 per pair). On
+  the mid cable at 400 MBd it fails at phases 48, 64 and 80 (28.4, 29.3
+  and 31.2 dB), the last in TRACK with 21 wrong decisions of 2,048 on one
+  pair. The THP build fails the same way on the short cable at phase 69
+  (29.4 dB) and trains clean at phase 85 (32.0 dB). Every trace checked
+  matches the model. The linked testbench already moves the
+  master's ADC phase alone with its `phase_code`, so these tests will judge
+  a master receive phase once the RTL has one. Its echo and NEXT responses
+  are symbol-spaced, though, and do not follow that phase, so a master
+  whose phase moves in a start-up will see its cancellers undisturbed.
+- The start-up is not yet loop-timed. The slave still acquires in
+  EQUALIZE while the master adapts on its signal, and the master has no
+  receive phase of its own, so a link whose round trip leaves the master
+  at a poor fraction of a symbol fails (`top_link_trip_worst`, see the
+  sweep above), and so do the half-symbol-late and long-cable links. The
+  acquisition retries are built for the acquisition turn the start-up
+  needs, and run inside EQUALIZE until it exists. They do not yet catch the
+  half-symbol-late runaway (`top_link_late`, `top_link_thp_late`, no retry
+  taken), because that phase moves on the integral term during the
+  settling wait, which the move rule leaves out so that a clock offset
+  never causes a retry, and the deadline that would catch it resets to 0.
+  At `ACQ_TRY.LIMIT` 20,480 the single-port slave start-up on the mid cable
+  at 400 MBd (`top_startup_mid_400`) had not settled when the deadline
+  came, retried twice and then ran away, so no deadline that lets two
+  attempts fit into the reset `EQUALIZE_LEN` is safe in today's EQUALIZE.
+  A retry on the PAM2 MSE is not built, because no MSE point has been shown
+  to tell a slave 40 to 56 codes late from every good case.
+  No committed test takes a retry through the whole block, so the
+  receive equalizers' clear on a retry is checked against the model only in
+  that one start-up run with the deadline at 20,480, whose trace matched
+  through both retries.
+- Float runs of the planned loop-timed turns (`python3 -m dv.model.turns`,
+  16 start phases, 0 and ±100 ppm) show two faults the turns must still
+  answer. No start phase of the long cable at 400 MBd locks in the
+  acquisition turn, because its best-phase MMSE SNR (26.0 to 28.0 dB)
+  leaves the error above the reset `LOCK_MSE`, so a lock check at the end of
+  that turn would fail the line before TRACK. And 3 of 240 runs on the
+  other lines did not lock in two attempts of a 131,072-symbol turn with a
+  49,152-decision deadline (mid cable at 400 MBd from code 72, long cable
+  at 200 MBd from codes 56 and 80). The master's loop on the slave's PAM2
+  settles 10 to 30 codes late of the MMSE best phase, up to 4.9 dB below
+  it on the short cable. These are float figures, and lock in them waits
+  on the FFE's fine gears, which the bit-accurate FFE may reach up to
+  about 16,000 symbols sooner or later.
 - With the reset `FFE_HOLD` a slave holds back its proportional step in
   EQUALIZE until the eye has been open for 4,096 decisions in a row (its
   integral term already follows a frequency offset), and its first
@@ -493,8 +623,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   early and 136 at 48. Late starts hurt the slave: at 40 codes late in the
   DFE build it loses lock 454 beats into TRACK, at 48 and 56 codes late it
   never locks (385 to 494 and 810 to 1,023 wrong per pair), and the THP slave gets up to 26 wrong per pair at 40
-  codes late and 46 to 101 at 48. The sweep has not been run since the
-  acquisition. Half a symbol late (`top_link_late`, `top_link_thp_late`,
+  codes late and 46 to 101 at 48. The start offsets have not been swept
+  since the acquisition. Half a symbol late (`top_link_late`, `top_link_thp_late`,
   run with a 400,000-beat limit) the acquisition now takes the open PAM2
   eyes at that phase, whose detector average does not point to the best
   phase, and the slave's phase runs away in EQUALIZE (385 codes by cycle
@@ -526,8 +656,12 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   test`). The long cable and the short cable at 200 MBd have not been run
   with an offset from reset.
 - From the loaded long-cable set at 400 MBd and 100 ppm the DFE build's
-  slave does not lock and its MSE climbs to 1.1 to 1.3 level squared, so the
-  MSE count ends TRACK after 4,174 beats (`top_track_long_400`). The figures
+  slave does not lock, its MSE climbs to 0.51 to 0.68 level squared with
+  12,251 of 32,768 decisions wrong in the last 8,192 beats, and the MSE count
+  ends TRACK after 4,224 beats (`top_track_long_400`). At the reset
+  thresholds this is what the specification now asks of that line, and the
+  test, which still expects the line to be held, stays on the failing list.
+  The figures
   point to PAM16 error propagation through the DFE at that cable's SNR
   (`python3 -m dv.model.mmse`, 16,000 symbols). The cable's MMSE set
   predicts 26.34 dB on its worst pair (27.10, 27.17, 26.34 and 26.47 dB).
@@ -542,8 +676,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   200 MBd predicts 31.68 dB and makes no error in the same runs. Even with
   correct feedback the line would miss a 1 % limit, so no set of this
   structure holds it. The test has not been rerun with the loop or the
-  adaptation held, to split their shares of the climb. No long-cable run
-  shows yet that a healthy long cable never reaches `LOCK_LIMIT`.
+  adaptation held, to split their shares of the climb.
 - FEXT on the rebuilt partner sequence is checked at the top on the mid
   cable only (`top_thp_fext_track`). On the long cable at 400 MBd the THP
   start-up reaches TRACK with the equalizers settled on wrong decisions, as
@@ -580,71 +713,80 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   earlier DFE sec_txhist run at 39,925 cells were killed in detailed
   routing when the machine ran out of memory with other jobs beside it
   (11 GB peak for the sec_txhist router).
-- The THP build runs at the top level at reduced size only (64 echo and 32
-  NEXT taps). A phase step right after echo convergence
-  (`top_track_step_after_cancel`), the reflection snapshot
-  (`top_diag_reflections_full`), fresh acquisition and tracking at 200 MBd
-  (`top_track_ppm_lock`, `top_track_ppm_200`), far ends the loop cannot
-  follow (`top_track_fast_*`, of which the THP build runs 2,500 ppm at
-  400 MBd) and the long noisy drift run
-  (`top_track_drift_long`) are exercised at the top level in the DFE build
-  alone.
-- A single decision that falls outside the detector's gate of two levels
-  closes the eye for two decisions, and in TRACK that restarts the lock
-  wait, so `STATUS.LOCK` can fall on a healthy noisy line. The long noisy
-  drift run (`top_track_drift_long`) lost lock that way once, 444 beats
-  after its offset turned to -50 ppm, about once in 65,000 locked beats at
-  its noise. It passes on the present RTL, with the settling wait's
-  acquisition in, and why no outlier now lands in a locked stretch has not
-  been read. The weakness itself remains. Counting a closed eye in TRACK
-  only from the third in a row removes it, but then a slave whose far end
-  turns to 2,500 or 5,000 ppm at 200 MBd claims lock with every pair's MSE
-  at 0.32 to 0.36 level squared (`top_track_fast_2500_200`,
-  `top_track_fast_5000_200`), so that rule is not in the RTL.
+- The THP build runs at the top level at reduced size (64 echo and 32 NEXT
+  taps), apart from one frozen mid-cable run at 400 MBd at full size
+  (`top_thp_frozen_mid_400_full`). The reflection snapshot
+  (`top_diag_reflections_full`), far ends the loop cannot follow
+  (`top_track_fast_*`, of which the THP build runs 2,500 ppm at 400 MBd)
+  and the long noisy drift run (`top_track_drift_long`) are exercised at
+  the top level in the DFE build alone.
+- In TRACK a closed eye restarts the lock wait only from the third in a
+  row, so a lone decision past the detector's gate of two levels, which
+  closes two eyes, no longer drops `STATUS.LOCK` on a healthy noisy line
+  (`top_track_hold_long_200`, whose 12 such decisions dropped lock 10 times
+  when every closed eye counted). The eye term then no longer refuses every
+  loop that cannot follow its far end. At 2,500 or 5,000 ppm at 200 MBd
+  such a loop passed whole waits without a run of three and claimed lock,
+  with its MSE at 0.32 to 0.36 level squared, when `LOCK_MSE` was 0.5. At
+  the reset `LOCK_MSE` of 0.148 the MSE term refuses it, and because
+  `MSE_DIV_THRESH` resets to the same value the MSE count ends such a TRACK
+  4,165 to 4,303 beats after the offset (`top_track_fast_2500_200`,
+  `top_track_fast_5000_200`). No run keeps such a loop in TRACK longer with
+  the divergence count off, and software that raises `LOCK_MSE` toward
+  0.27 level squared leaves it to the eye term alone.
 - In the THP build's full-size start-up on the long cable at 400 MBd the
-  PAM2 eye now opens, but the model's TRACK MSE sits above the THP reset
-  `MSE_DIV_THRESH` of 0.297 level squared (SNR 22.4 to 23.8 dB), so TRACK
-  ends in `DIVERGE` and the start-up retrains twice within 400,000 symbols
-  (`make startup-acceptance-thp`). The float twins there reach 38.5 to 42.1
+  PAM2 eye now opens, but the model's TRACK MSE (SNR 22.4 to 23.8 dB) sat
+  above the `MSE_DIV_THRESH` of 0.297 level squared that the build then
+  reset to, so TRACK ended in `DIVERGE` and the start-up retrained twice
+  within 400,000 symbols (`make startup-acceptance-thp`, not rerun at the
+  present 0.148, which is lower still). The float twins there reach 38.5 to 42.1
   dB of cancellation and an SNR of 24.6 to 25.2 dB against an MMSE bound of
   26.3 to 27.2 dB, so that case misses both targets in the twin as well.
-- In the THP build the reset `LOCK_MSE` and `MSE_DIV_THRESH` (0.297 level
-  squared) leave little margin between a healthy long cable and a lost
-  loop. A healthy long cable at 400 MBd runs at 0.22 to 0.25
-  (`top_thp_track_long_400`, where `STATUS.LOCK` still reads low 5 times on
-  the way), and a loop that cannot follow a far end at 2,500 ppm at 0.27 to
-  0.32. Because an MSE at or above `LOCK_MSE` restarts the lock wait, lock
-  no longer comes back in the moments a lost loop's MSE dips under it, and
-  the lost-loop tests at 2,500 ppm pass (`top_thp_track_lock_loss`,
-  `top_thp_track_fast_2500_400`). The folded error carries nothing else that
-  tells the two apart.
-- In the THP build a slave tracking the mid-cable set does not come back
-  from a phase step of +20 codes (`top_thp_track_phase_step`). Steps of +8
-  and -8 codes return with no symbol errors. After the +20 step the phase
-  stays between 18 and 21 codes with 4,750 of 8,192 decisions wrong and lock
-  never returns, and the model shows the same. The modulo slicer decides on
-  every odd level out to 79, so once the interference spreads over more than
-  a level (past about 11 codes) its error depends on the interference alone
-  and the detector has no timing however it is weighted. With the
-  equalizers frozen at 14 codes it averages +2.9 level squared on u, +0.2
-  on the precursor term alone and +1.3 with the rebuilt partner symbol, all
-  of the wrong sign. The DFE build keeps its sign to 40 codes only through
-  its outer levels (-1.5 of -2.1 level squared at 20 codes), and given the
-  same unbounded lattice it loses it too. A term on a linear estimate of the
+- `LOCK_MSE` and `MSE_DIV_THRESH` reset to 0.148 level squared in both
+  builds, between the lines that PAM16 decisions hold (0.015 to 0.092 in
+  the long holds, 0.109 at most in the model's replay of the DFE build's
+  long cable at 200 MBd) and lost loops, wrong sets and far ends the loop
+  cannot follow (0.27 and up). The long cable at 400 MBd is therefore out of
+  reach at reset values in both builds: TRACK ends by divergence with `irq`
+  (4,108 beats after the reset values in `top_thp_track_long_400_reset`),
+  and software is expected to lower the rate. In the THP build software
+  raises both thresholds to 0x004C00 for a long line and the line holds
+  TRACK (`top_thp_track_long_400`), with about 7 % of its decisions wrong,
+  which the PCS's decoder must carry. No run shows yet how a linked start-up
+  on that line behaves with the raised values, and the full-size start-ups
+  have not been rerun at the new resets.
+- In the THP build the phase detector reaches from -14 to +11 codes on the
+  mid cable. The modulo slicer decides on every odd level out to 79, so once
+  the interference spreads over more than a level its error depends on the
+  interference alone and carries no timing. A phase step past the reach
+  therefore costs a full retrain rather than a return by itself. In
+  `top_thp_track_phase_step` a step of +20 codes ends TRACK by the MSE count
+  6,256 beats after the step, and the line is back in TRACK 260,472 beats
+  after it, inside the start-up bound. A term on a linear estimate of the
   partner's precoded value, whose range ends at 16 levels either way, keeps
   its sign from 4 to 40 codes on every cable, and a float loop that adds it
   while the MSE is above `LOCK_MSE` returns from both 20-code steps in 2,500
   to 3,500 beats on the mid cable (`python3 -m dv.model.timing_study`). It
   needs a soft recursion over the partner's set on every pair and is not in
-  the RTL. Past the detector's reach only a retrain recovers, and the MSE
-  count did not end TRACK within the 12,400 beats the test waits before its
-  -20 step.
+  the RTL.
+- The same limit fails the THP build's phase step right after echo
+  convergence (`top_thp_track_step_after_cancel`). A step of +12 codes in
+  the first cycle of the slave's EQUALIZE is still there when the set comes
+  in after EXCHANGE, some `MSE_p` is still above `LOCK_MSE` 8,192 beats on,
+  and the loop then walks on to 16 to 22 codes with no lock and 4,652 of
+  8,192 decisions wrong. The DFE build returns from the same step to -0.05
+  codes. The model shows the same run.
 - The loaded-set THP tracking tests precode the far end with the cable's
   stored partner set (first tap near 0.67), while the block's training
   feedback set, which is read-only, keeps what the short start-up before the
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
+- The last full `.ci/run` took 101 minutes on the 8-core machine, over the
+  90 minutes it is meant to keep to (the limit is 120), and `make test` took
+  80 of them. Six linked runs have since left `make test` (2,213 CPU
+  seconds), which does not bring it back under 90. The model checks of the
+  linked runs, about three minutes per port, are the largest share left.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
