@@ -98,8 +98,9 @@ yet, and the row stays open until that test passes.
      - high
      - In CANCEL the monitor compares residual power with raw sample power
        (``CANCEL_CHECK``).
-     - ``train_checks_400``, ``train_checks_200``; ``model_startup`` runs
-       the three cables and fails on cancellation (known issue)
+     - ``train_checks_400``, ``train_checks_200``, ``model_startup`` (the
+       three cables, failing only on the long cable's decisions at 400 MBd,
+       known issue)
    * - 9
      - DFE tap 3 and FEXT lag 3 have to be multiplied and subtracted in the
        tail cycle, about 2.55 ns against 2.5 ns before wiring. FEXT lags 3
@@ -116,10 +117,9 @@ yet, and the row stays open until that test passes.
      - Live adapted coefficients carry six guard bits below the 18. Taps
        and the management port see the upper 18 bits.
      - ``chain_echo_small`` (group port with guard bits),
-       ``adapt_unit_400`` (24-bit updates); ``model_startup`` measures
-       cancellation on the three cables and misses 45 dB (known issue, the
-       best trial reached 18 to 30 dB in the model and 31 to 41 dB in the
-       twin)
+       ``adapt_unit_400`` (24-bit updates), ``model_startup`` (cancellation
+       on the three cables at reduced size); ``make startup-acceptance``
+       misses 45 dB at full size (known issue)
    * - 11
      - With a bulk delay of 31 symbols a pair's latency is 12 cycles plus 39
        symbols, over the bound.
@@ -135,8 +135,7 @@ yet, and the row stays open until that test passes.
        then QUIET and the slave QUIET then CANCEL. Quiet zeroes ``m_txdac`` and the transmit
        history, and both turns fit inside 400,000 symbols.
      - ``front_txhist`` (quiet), ``train_roles_400``, ``train_roles_200``,
-       ``top_train_short``; ``top_link`` takes the turns and reaches TRACK
-       on both ports, but fails on symbol errors (known issue)
+       ``top_train_short``, ``top_link``
    * - 13
      - Echo and NEXT adapted from the plain slicer error can diverge,
        because the error has passed through the FFE. With FFE taps 0.6, 1,
@@ -163,9 +162,8 @@ yet, and the row stays open until that test passes.
      - The first precursor tap is held at ``FFE_HOLD.VALUE`` while the loop
        runs, in the RTL, the reference model and its float twin.
      - ``ffe_adapt_400``, ``ffe_adapt_200``, ``adapt_unit_400`` (hold),
-       ``timing_drift_400``, ``timing_drift_200``;
-       ``top_track_drift_long`` fails because a slave does not acquire in
-       start-up (known issue)
+       ``timing_drift_400``, ``timing_drift_200``,
+       ``top_track_drift_long``
    * - 16
      - A write burst begun under the allowance after ``reset_req`` cannot
        drain, because its later beats are held off by waitrequest.
@@ -229,7 +227,7 @@ yet, and the row stays open until that test passes.
      - high
      - The copy is rounded and saturated at a programmable shift
        (``FILT_CFG.SHIFT``, reset 7), and INIT sets the FFE main tap to
-       ``FFE_INIT`` (0.156) instead of unity.
+       ``FFE_INIT`` instead of unity (0.156 then, 0.25 since row 38).
      - ``adapt_unit_*``, ``ffe_*`` (every shift), ``top_filt_shift``,
        ``top_track_ppm``, ``top_track_drift_long``
    * - 23
@@ -255,8 +253,8 @@ yet, and the row stays open until that test passes.
      - high
      - INIT due without a command counts as running for a ``SWAP``, as an
        accepted ``START`` or ``CAPTURE`` not yet acted already did.
-     - ``csr_back_to_back``, ``top_capture_back_to_back``; the two INIT
-       cases have no test (known issue)
+     - ``csr_back_to_back``, ``top_capture_back_to_back``,
+       ``top_swap_after_reset``, ``top_swap_restart_fire``
    * - 26
      - A slave starts training from reset. INIT leaves the first FFE
        precursor at 0 and a hold taken when the loop starts would keep that
@@ -283,7 +281,8 @@ yet, and the row stays open until that test passes.
      - ``CANCEL_CHECK`` resets to 5 (15 dB), under every cable's raw
        echo-to-noise ratio (32.1 to 39.0 dB) and under what the reset
        schedule reaches at the end of CANCEL. The 45 dB figure is measured
-       from the coefficient error against the cable model.
+       from the coefficient error against the cable model. Row 36 has
+       since moved the reset back to 7 with a longer CANCEL.
      - ``make startup-acceptance`` (every check live, every case reaches
        TRACK), ``model_startup``
    * - 28
@@ -323,9 +322,8 @@ yet, and the row stays open until that test passes.
        otherwise restarts with ``retrain_req``. INIT and IDLE cancel an armed
        swap, and ARM is refused outside EXCHANGE.
      - ``train_exchange_400``, ``train_exchange_200``, ``csr_thp_arm``,
-       ``csr_arm``, ``top_link_thp_rate_armed``; ``top_link_thp_late_arm``
-       and ``top_link_thp_retrain_armed`` fail in the slave's second
-       start-up (known issues)
+       ``csr_arm``, ``top_link_thp_rate_armed``, ``top_link_thp_late_arm``,
+       ``top_link_thp_retrain_armed``
    * - 31
      - A slave whose far end moves faster than its loop can follow never
        locks, but its MSE stays near 1/3 level squared, because a sliced
@@ -335,9 +333,10 @@ yet, and the row stays open until that test passes.
      - A slave counts the beats in a row that it spends in TRACK without
        lock. At ``LOCK_LIMIT`` (reset 32,768, eight lock waits) it sets
        ``DIVERGE`` and restarts like the MSE count.
-     - ``top_track_fast_2500_400``, ``top_track_fast_2500_200``,
-       ``top_track_fast_5000_400``, ``top_track_fast_5000_200``,
-       ``train_diverge_400``
+     - ``train_diverge_400``; ``top_track_fast_2500_400``,
+       ``top_track_fast_2500_200``, ``top_track_fast_5000_400`` and
+       ``top_track_fast_5000_200``, which at the reset thresholds of row 44
+       end TRACK by the MSE count before the lock count
    * - 32
      - THP build: the partner precodes with the training feedback set as it
        stands at the end of EQUALIZE, and nothing refines that set later.
@@ -397,11 +396,10 @@ yet, and the row stays open until that test passes.
        builds.
      - ``top_thp_bad_set_retrain`` at reset values, ``timing_mse_400``,
        ``timing_mse_200``, ``timing_thp_mse_400``, the +20-code step by
-       its retrain in ``top_thp_track_phase_step`` (row 44); still failing
-       (known issues): ``top_thp_track_fast_2500_400`` and
-       ``top_thp_track_lock_loss``,
-       whose lost loops run at 0.27 to 0.30 level squared with the reset
-       values, so lock comes back
+       its retrain in ``top_thp_track_phase_step`` (row 44), and
+       ``top_thp_track_fast_2500_400`` and ``top_thp_track_lock_loss``,
+       whose lost loops at 0.27 to 0.30 level squared took lock back under
+       the old resets and are refused at 0.148 (rows 41 and 44)
    * - 35
      - A slave whose start phase keeps its eye closed (half a symbol late
        is the worst) fails its EQUALIZE check. The loop took no decision, so
@@ -623,7 +621,9 @@ yet, and the row stays open until that test passes.
        over the partner's set on every pair and is not in the RTL.
      - ``top_thp_track_phase_step`` (+8 and -8 return by themselves, +20
        by the retrain), ``top_track_phase_step`` for the DFE build, whose
-       outer levels keep the sign out to 40 codes
+       outer levels keep the sign out to 40 codes; still failing (known
+       issue): ``top_thp_track_step_after_cancel``, whose +12-code step in
+       the first cycle of EQUALIZE is never taken back and brings no lock
    * - 46
      - A slave half a symbol late, or on the long cable at 400 MBd, takes
        the open PAM2 eyes at a phase whose detector average does not point

@@ -73,7 +73,12 @@ Unit tests
        ``LOCK_LIMIT`` (cleared by lock and by ``MASTER``, off at 0, a lowered
        limit), rate change forcing a retrain, a retrain
        deferred by a swap, every monitor and SNR value each cycle, residuals
-       below the floor of an average without fraction bits
+       below the floor of an average without fraction bits; a slave's
+       acquisition retries restarting the EQUALIZE gears but not its length,
+       held while a swap runs, a restart is wanted or the state changes, and
+       the half-symbol move flagged in the first cycle of INIT or IDLE after
+       a TRACK ended by the lock count (``train_retry_400``,
+       ``train_retry_200``)
      - in place
    * - sec_timing
      - detector, loop filter and lock against a reference; lock under a
@@ -89,7 +94,13 @@ Unit tests
        (``timing_gain_400``, ``timing_gain_200``); in TRACK, runs of one or
        two closed eyes keeping lock and its wait, and the third closed eye
        in a row restarting the wait (``timing_outlier_400``,
-       ``timing_outlier_200``)
+       ``timing_outlier_200``); acquisition retries on the proportional
+       move and on the ``ACQ_TRY.LIMIT`` deadline, held back by the
+       sequencer, never in master mode or TRACK, the retry count saturating
+       and cleared by INIT, and the half-symbol move after a TRACK ended by
+       the lock count, in both builds and with the live first-precursor
+       hold (``timing_retry_400``, ``timing_retry_200``,
+       ``timing_retry_live_400``, ``timing_thp_retry_400``)
      - in place
    * - sec_diag
      - capture with the hold, packet format, every ``empty`` value, wrap,
@@ -106,7 +117,14 @@ Unit tests
      - the step at the finest shift (30) with the smallest regressor in each
        build (level 1, precoded value 2^-5, the smallest residual), summed
        over one dither period, within 2 LSB of the exact total, where the
-       truncated step would miss it (``step_finest_dfe``, ``step_finest_thp``)
+       truncated step would miss it (``step_finest_dfe``, ``step_finest_thp``);
+       the scaled steps of one canceller group at every shift and mantissa
+       against the step formula with the updater's own dither word
+       (``step_scaled_dfe``, ``step_scaled_thp``); the step rule of one
+       victim pair against the specification's rule from a cold start,
+       through a change of error source at a phase boundary and a retrain,
+       with the weight at its cap, the table cap and stopped shifts
+       (``step_rule``)
      - in place
    * - training feedback filter (THP build)
      - first-tap choice of two candidates, PAM2 decisions without a fold,
@@ -171,20 +189,24 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
      - adapt_lint, adapt_unit_{400,200}, adapt_unit_tiny_{400,200},
        adapt_unit_full_400, adapt_unit_thp_{400,200},
        adapt_filtered_{400,200}, adapt_plain_400, adapt_gain_400,
-       adapt_gain_thp_200, step_finest_dfe, step_finest_thp
+       adapt_gain_thp_200, step_finest_dfe, step_finest_thp,
+       step_scaled_dfe, step_scaled_thp, step_rule
    * - sec_train
      - train_lint, train_unit_{400,200}, train_roles_{400,200},
        train_checks_{400,200}, train_diverge_{400,200},
        train_rate_{400,200}, train_swap_{400,200}, train_corner_{400,200},
-       train_reset_{400,200}, train_floor_{400,200}, train_small_unit_400,
-       train_exchange_{400,200}
+       train_reset_{400,200}, train_floor_{400,200}, train_retry_{400,200},
+       train_small_unit_400, train_exchange_{400,200}
    * - sec_timing
      - timing_lint, timing_ref, timing_unit_{400,200}, timing_lock_{400,200},
        timing_sat_{400,200}, timing_modes_{400,200},
        timing_integral_{400,200}, timing_restart_{400,200},
        timing_mse_{400,200} (lock held off by the MSE term, the half-symbol
-       move after EQUALIZE), timing_gain_{400,200}, timing_thp_unit_{400,200}, timing_thp_sat_400,
-       timing_thp_mse_400, timing_drift_{400,200},
+       move after EQUALIZE), timing_gain_{400,200},
+       timing_retry_{400,200}, timing_retry_live_400,
+       timing_outlier_{400,200}, timing_thp_unit_{400,200},
+       timing_thp_sat_400, timing_thp_mse_400, timing_thp_retry_400,
+       timing_drift_{400,200}, timing_settle_{400,200},
        timing_step_{400,200}, timing_acquire_{400,200}, timing_spin_{400,200},
        timing_slip_400, timing_spin_2500_{400,200},
        timing_spin_5000_{400,200}, timing_x_{400,200} (from unknown state in
@@ -208,8 +230,8 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
 
 The reference model checks itself with the ``model_*`` tests (model_units,
 model_float, model_checker, model_regs, model_mmse, model_cases,
-model_speed, model_train, model_adapt, model_filtered, model_twin and
-model_startup), which ``dv/model/README.rst`` describes one by one.
+model_speed, model_train, model_adapt, model_filtered, model_twin,
+model_startup and model_steprule), which ``dv/model/README.rst`` describes one by one.
 ``model_mmse`` fails on the long cable at 400 MBd (known issue).
 
 Top-level tests
@@ -488,16 +510,19 @@ Top-level tests
        codes earlier, where the restart tests' second start-up begins. Both
        ports must reach TRACK clean
      - in place
-   * - top_link_late, top_link_thp_late, top_link_early_200
+   * - top_link_late, top_link_thp_late, top_link_late_drift,
+       top_link_thp_late_drift, top_link_early_200
      - ``top_link`` and ``top_link_thp`` with the slave starting half a
        symbol late (``+slave_offset=64``), where a restart is allowed within
-       400,000 beats (``+startup_limit=400000``), and ``top_link_mid_200``
+       400,000 beats (``+startup_limit=400000``), the ``_drift`` runs with
+       the slave's ``FFE_HOLD.DRIFT`` set as well, and ``top_link_mid_200``
        with it starting 33 codes earlier than usual
        (``+slave_offset=-23``). Both ports must reach TRACK clean, as in
        ``top_link``
      - top_link_early_200 in place, run by name and in ``make link-sweep``
-       outside ``make test``; top_link_late and top_link_thp_late failing:
-       the slave's phase runs away in EQUALIZE (known issue)
+       outside ``make test``; top_link_late, top_link_thp_late,
+       top_link_late_drift and top_link_thp_late_drift failing: the slave's
+       phase runs away in EQUALIZE (known issue)
    * - top_link_ppm, top_link_ppm_m100, top_link_ppm_200,
        top_link_ppm_m100_200, top_link_thp_ppm, top_link_thp_ppm_m100,
        top_link_thp_ppm_200, top_link_thp_ppm_m100_200
@@ -558,8 +583,10 @@ Top-level tests
        EQUALIZE, lock and clean decisions in TRACK
      - in place
    * - top_track_fast_{2500,5000}_{400,200}
-     - far ends faster than the loop can follow: no lock, and the divergence
-       path raised through ``LOCK_LIMIT``
+     - far ends faster than the loop can follow, divergence registers at
+       reset: ``STATUS.LOCK`` never read 1 again once it has fallen, and
+       TRACK left for IDLE with ``DIVERGE`` within ``LOCK_LIMIT`` plus
+       8,192 beats of the offset, by the MSE count or the lock count
      - in place
    * - top_track_ppm_lock, top_track_ppm_200
      - a fresh acquisition at 100 ppm in TRACK and its lock time
@@ -775,7 +802,7 @@ top tests and the THP top tests into one file each with
 of what was missed under ``$(BUILD)/coverage/merged``, and prints the tables.
 CI runs the whole suite instrumented and then reads the figures::
 
-    TEST_JOBS=6 make COVERAGE=1 test
+    TEST_JOBS=7 make COVERAGE=1 test
     make coverage
 
 ``make coverage-tests`` runs only the unit tests and the reduced top tests
