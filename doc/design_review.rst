@@ -672,8 +672,9 @@ yet, and the row stays open until that test passes.
        phases from every good case.
      - ``timing_retry_400`` (lock moves), ``train_retry_400``,
        ``train_retry_200`` (the flag after the lock count, a swap and a
-       START), the checkers' ``a_lock_restart_source``; planned: a link
-       sweep over the whole symbol
+       START), the checkers' ``a_lock_restart_source``; ``make
+       link-sweep`` covers the start offsets over the whole symbol but has
+       not been run on them since the settling wait's acquisition
    * - 49
      - The planned acquisition turn, with the slave's lock check at its end,
        would fail the long cable at 400 MBd there instead of letting it
