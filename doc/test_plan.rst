@@ -802,7 +802,7 @@ top tests and the THP top tests into one file each with
 of what was missed under ``$(BUILD)/coverage/merged``, and prints the tables.
 CI runs the whole suite instrumented and then reads the figures::
 
-    TEST_JOBS=7 make COVERAGE=1 test
+    TEST_JOBS=$(nproc) make COVERAGE=1 test
     make coverage
 
 ``make coverage-tests`` runs only the unit tests and the reduced top tests

@@ -182,9 +182,9 @@ This needs GNU make, Verilator 5.052, slang, Yosys with `read_slang`, eqy,
 SymbiYosys with Yices, Bitwuzla and ABC, a C compiler, rsync, and Python 3.11 with NumPy
 and SciPy. `.ci/run` installs what it can find missing and runs the same
 targets with coverage, the formal proofs and the mutants. The tests run
-seven at a time with the proofs beside them on the eighth core, the slowest
-tests (`dv/slow_tests.txt`) first. The mutants run six at a time after
-them, because a mutant's build and test must finish within its 600-second
+one per core (`nproc`) with the proofs beside them, the slowest
+tests (`dv/slow_tests.txt`) first. The mutants run on three quarters of the
+cores after them, because a mutant's build and test must finish within its 600-second
 time-out, with elaboration beside them. `make test` prints the wall-clock
 and CPU seconds of every test. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
