@@ -577,7 +577,7 @@ yet, and the row stays open until that test passes.
      - high
      - ``LOCK_MSE`` and ``MSE_DIV_THRESH`` reset to 0x002600 (0.148 level
        squared) in both builds, in the gap between the lines that uncoded
-       PAM16 decisions hold (0.08 at most, the long cable at 200 MBd) and
+       PAM16 decisions hold (0.092 at most, the long cable at 200 MBd) and
        lost loops, wrong sets and far ends the loop cannot follow (0.27 and
        up). The long cable at 400 MBd is out of reach at reset values. It
        trains, and each TRACK ends by divergence with ``irq``, so software

@@ -368,7 +368,7 @@ Top-level tests
      - the start-up of ``top_thp_startup_mid_400`` followed by 16,000 beats
        of TRACK in which FEXT adapts on the partner sequence that we rebuild
        with our own training feedback set, which the partner model precodes
-       with. On the mid cable that set has a first tap of about 0.36 and
+       with. On the mid cable that set has a first tap of 0.28 to 0.31 and
        about 9 % of the aggressor decisions in TRACK wrap. The long cable,
        whose own partner set has a first tap of about 1.4, is the case the
        rebuild is for. Besides the trace check, the FEXT residual in TRACK is

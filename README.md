@@ -329,12 +329,12 @@ specification.
 | Start-up from reset values as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd, only the alignment written: `train_state`, `phase_code`, decisions and soft values | exact against the model, lock in TRACK, at most 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.058 level squared | `make test` (`top_startup_mid_400`) |
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
-| Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start, 5 of 8,192 at the master from the early start, 4 of 8,192 at the slave on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_long_200`, `top_link_early`), and by name (`make test-top_link_short_200`, `make test-top_link_early_200`) |
+| Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start or from the early start at 400 MBd, 6 of 8,192 at the master on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_long_200`, `top_link_early`), and by name (`make test-top_link_short_200`, `make test-top_link_early_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`), and by name (`make test-top_link_thp_short_200`) |
 | Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 246,281, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 0 of 8,192 master and 1 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model | `make test-top_link_mid_400_full` |
 | Two linked ports whose clocks are 100 ppm apart from reset, the slave slow or fast, mid cable, both rates, both builds, 64 echo and 32 NEXT taps | both ports pass EQUALIZE (MSE near its end 0.063 to 0.098 level squared at 400 MBd in the DFE build, the THP slave up to 0.129, against 0.75), both in TRACK, the slave locked in TRACK (158 beats in at +100 ppm, 400 MBd, DFE build), at most 1 % symbol errors on each pair over the last 2,048 beats (none at +100 ppm, 400 MBd, DFE build), both traces exact against the model. The slave takes the frequency on its integral term while the settling wait holds back the proportional step | `make test` (`top_link_ppm`, `top_link_ppm_m100`, `top_link_ppm_200`, `top_link_thp_ppm`, `top_link_thp_ppm_m100`, `top_link_thp_ppm_200`), and by name (`make test-top_link_ppm_m100_200`, `make test-top_link_thp_ppm_m100_200`) |
 | Two linked ports on the short cable at 400 MBd from the usual start, the round trip 44 or 77 codes over whole symbols, so that the master samples the slave at phase 25 to 26 (MMSE SNR 32.8 to 32.9 dB) or 58 to 59 (28.1 dB, the solver's worst) | at phase 25 to 26 both ports in TRACK at beat 246,025, the slave locked 158 beats in, 1 of 2,048 master decisions wrong on two pairs and none at the slave, master MSE 0.067 to 0.085 level squared, both traces exact against the model. At phase 58 to 59 both ports reach TRACK, the master's MSE count raises `DIVERGE` about 4,120 beats in, and the PCS takes the slave along, both traces exact | `make test` (`top_link_trip_worst`, failing), and by name (`make test-top_link_trip_between`) |
-| Both builds, mid cable, 400 MBd: after a clean start-up the slave, then the master, alone ends TRACK on its MSE count (`MSE_DIV_THRESH` 0), and the testbench's PCS takes the partner along with `CMD.START` | the partner shows INIT five cycles after the requester in every round, with no `retrain_req`, `DIVERGE` or `TRAIN_FAIL` of its own, both ports back in TRACK about 246,000 beats after each restart (THP build: both leave EXCHANGE five cycles apart, each with the other's set live), the slave locked 158 beats into TRACK, no wrong decision on any pair over the last 2,048 beats, both traces exact against the model | `make test` (`top_link_alone`, `top_link_thp_alone`) |
+| Both builds, mid cable, 400 MBd: after a clean start-up the slave, then the master, alone ends TRACK on its MSE count (`MSE_DIV_THRESH` 0), and the testbench's PCS takes the partner along with `CMD.START` | the partner shows INIT five cycles after the requester in every round, with no `retrain_req`, `DIVERGE` or `TRAIN_FAIL` of its own, both ports back in TRACK about 246,000 beats after each restart (THP build: about 254,000, both leave EXCHANGE five cycles apart, each with the other's set live), the slave locked 158 beats into TRACK, no wrong decision on any pair over the last 2,048 beats but 2 of 2,048 on one slave pair after the DFE build's first restart, both traces exact against the model | `make test` (`top_link_alone`, `top_link_thp_alone`) |
 | Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
@@ -359,7 +359,7 @@ specification.
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model (the check allows one tap) | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering (bound below 0.5), x5.6 without (bound above 1.5) | `make test` (`model_filtered`) |
-| THP build start-up and 16,000 TRACK beats on the mid cable at 400 MBd, FEXT adapting on the rebuilt partner sequence with 98.5 % of TRACK decisions seeing a wrapped aggressor: trace against the model, and the FEXT residual over the last 8,012 TRACK decisions against its bound from the float twin | exact; -27.7, -27.4, -26.7 and -25.3 dB against bounds of -24.3, -24.6, -23.7 and -22.5 dB | `make test` (`top_thp_fext_track`) |
+| THP build start-up and 16,000 TRACK beats on the mid cable at 400 MBd, FEXT adapting on the rebuilt partner sequence with 96.4 % of TRACK decisions seeing a wrapped aggressor: trace against the model, and the FEXT residual over the last 8,012 TRACK decisions against its bound from the float twin | exact; -28.2, -25.6, -26.8 and -26.4 dB against bounds of -25.4, -22.7, -23.7 and -23.7 dB | `make test` (`top_thp_fext_track`) |
 | FEXT left by the least-squares set, long cable at 400 MBd (partner tap 1 of 1.44, 49.6 % of symbols wrapped), dB below the FEXT: rebuilt operand from lag 4 with tables on u (bit-accurate / twin), u at every lag, rebuilt operand from lag 4 only | -26.9 / -27.4, -26.4, -0.8 | `make test` (`thp_rebuild_residual`) |
 | Mixed single reads, single writes and short bursts with the full allowance | 0.662 beats per cycle, printed with no bound (the test checks the order of the answers) | `make test` (`csr_mixed`) |
 | Start-up from reset as master, 64 echo and 32 NEXT taps on responses cut to that span, 400,000 symbols, reset values, every check live: cancellation (model / float twin with the step table) | short 47.5 to 48.2 / 46.4 to 48.0 dB at 400 MBd and 47.9 to 48.6 / 46.1 to 47.3 at 200; mid 52.2 to 53.5 / 50.6 to 51.9 and 50.8 to 51.4 / 49.4 to 50.8; long 51.5 to 52.7 / 44.9 to 46.9 at 400 MBd and 53.0 to 53.8 / 50.4 to 52.9 at 200 (target 45 dB) | `make test` (`model_startup`, failing on the long cable's decisions at 400 MBd) |
@@ -379,15 +379,15 @@ specification.
 | Cover points of the test plan | 40 of 40 hit (28 by the DFE top tests, 30 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 977 of 1,008, THP 1,008 of 1,036; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
-| Slave start-up from reset values at 400 MBd, mid cable, 64 echo and 32 NEXT taps, then `CTRL.RATE` set to 200 MBd in TRACK with the stream stopped 64 cycles and the far end changing rate with us, retrain at reset values | TRACK 246,024 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.048 to 0.062 level squared, one `retrain_req`, trace exact against the model. The start-up before it reached TRACK at beat 246,025 and lock 30 beats later, with no error over 2,048 beats. The run took 981 s wall and 296 s CPU on a loaded machine, 377 s and 103 s of it in simulation | `make test-top_rate_change_retrain` |
-| THP build, the same slave start-up and rate change, the testbench carrying the sets across EXCHANGE as software and the partner precoding nothing from the change until it has our new set | TRACK 254,216 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.039 to 0.048 level squared, one `retrain_req`, trace exact against the model, which follows `phase_code` up to the rate change and leaves the loop open from there. The start-up before it reached TRACK at beat 254,217 and lock 4,470 beats later, with no error over 2,048 beats. The run took 368 s wall and 362 s CPU, 113 s and 109 s of it in simulation | `make test-top_thp_rate_change_retrain` |
+| Slave start-up from reset values at 400 MBd, mid cable, 64 echo and 32 NEXT taps, then `CTRL.RATE` set to 200 MBd in TRACK with the stream stopped 64 cycles and the far end changing rate with us, retrain at reset values | TRACK 246,024 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.048 to 0.062 level squared, one `retrain_req`, trace exact against the model. The start-up before it reached TRACK at beat 246,025 and lock 30 beats later, with no error over 2,048 beats. The run took 493 s CPU on a loaded machine, and the simulation 341 s wall and 278 s CPU | `make test` (`top_rate_change_retrain`) |
+| THP build, the same slave start-up and rate change, the testbench carrying the sets across EXCHANGE as software and the partner precoding nothing from the change until it has our new set | TRACK 254,216 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.039 to 0.048 level squared, one `retrain_req`, trace exact against the model, which follows `phase_code` up to the rate change and leaves the loop open from there. The start-up before it reached TRACK at beat 254,217 and lock 4,470 beats later, with no error over 2,048 beats. The run took 702 s CPU on a loaded machine, and the simulation 481 s wall and 418 s CPU | `make test` (`top_thp_rate_change_retrain`) |
 | Rate changes in TRACK, each followed by a retrain with 4,096-beat phases, mid cable, 64 echo and 32 NEXT taps | `MSE_p` 1,000 beats into TRACK below the float twin's value on the same schedule plus 0.5 dB (bounds 10.26 level squared at 200 MBd and 14.86 at 400 MBd, twin 6.24 to 9.14 and 10.91 to 13.24), the monitor still holding the PAM2 errors of an EQUALIZE whose eye never opens | `make test` (`top_rate_change_short`, `top_rate_change_short_abrupt`), bounds from `python3 -m dv.model.retrain_bound` |
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
-| THP build, phase steps of +8, -8 and +20 codes while tracking from the mid-cable set, 64 echo and 32 NEXT taps, then the retrain at reset values with `AUTO_RETRAIN` set | +8 and -8 back within 0.1 code on average with lock held and 0 symbol errors in 8,192 decisions; after +20 (past the detector's reach) `STATUS.LOCK` read 0 with `LOCK_LOST` 520 beats after the step (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 6,256 beats after it (MSE count, bound 36,864), one `retrain_req`, TRACK again 260,472 beats after the step (bound 400,000), lock read 52 beats into TRACK (bound 8,192), sampling position -1.45 codes on average and 0 symbol errors per pair in the 2,048 locked beats that follow (bound 1 %), trace exact against the model (318,423 decision beats); 194 s wall and 188 s CPU with the model check | `make test` (`top_thp_track_phase_step`) |
-| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.148 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 6,198 beats after the swap (bound 20,000), TRACK again 260,412 beats after it (bound 400,000), trace exact against the model; MSE 0.039 to 0.051 after the retrain (bound 0.0568, the float THP twin's 0.039 to 0.051 at the same point plus 0.5 dB) and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`), bound from `python3 -m dv.model.retrain_bound` |
+| THP build, phase steps of +8, -8 and +20 codes while tracking from the mid-cable set, 64 echo and 32 NEXT taps, then the retrain at reset values with `AUTO_RETRAIN` set | +8 and -8 back within 0.1 code on average with lock held and 0 symbol errors in 8,192 decisions; after +20 (past the detector's reach) `STATUS.LOCK` read 0 with `LOCK_LOST` 520 beats after the step (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 4,594 beats after it (MSE count, bound 36,864), one `retrain_req`, TRACK again 258,810 beats after the step (bound 400,000), lock read 4,680 beats into TRACK (bound 8,192), sampling position -1.48 codes on average and 0 symbol errors per pair in the 2,048 locked beats that follow (bound 1 %), trace exact against the model (321,389 decision beats); 568 s CPU with the model check on a loaded machine | `make test` (`top_thp_track_phase_step`) |
+| THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.148 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 4,660 beats after the swap (bound 20,000), TRACK again 258,874 beats after it (bound 400,000), trace exact against the model; MSE 0.039 to 0.051 after the retrain (bound 0.0568, the float THP twin's 0.039 to 0.051 at the same point plus 0.5 dB) and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`), bound from `python3 -m dv.model.retrain_bound` |
 | THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at their reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 312 beats after the offset (bound 4,096; 104 when every closed eye counted) and never 1 again in TRACK, `DIVERGE` and TRACK left 4,456 beats after it (MSE count, bound 36,864), one `retrain_req` and TRACK again 16,915 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 520 beats after the offset and never 1 again in TRACK, TRACK left 4,664 beats after it (MSE count) and TRACK again 25,325 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
-| THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, `LOCK_MSE` and `MSE_DIV_THRESH` raised to 0x004C00 as software does for a long line, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192) and low 5 times on the way, no `DIVERGE`, still in TRACK after 65,536 beats, MSE 0.222 to 0.241 level squared at the end, trace exact against the model; slicer SNR over the last 34,374 decisions 25.80, 25.90, 25.47 and 25.56 dB against 25.81, 25.91, 25.47 and 25.57 dB in the float twin of its receiver (bound 0.5 dB), symbol errors 2,042, 1,936, 2,602 and 2,427 against the twin's 2,042, 1,924, 2,596 and 2,395 | `make test` (`top_thp_track_long_400`) |
+| THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, `LOCK_MSE` and `MSE_DIV_THRESH` raised to 0x004C00 as software does for a long line, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192) and low 3 times on the way, no `DIVERGE`, still in TRACK after 65,536 beats, MSE 0.222 to 0.241 level squared at the end, trace exact against the model; slicer SNR over the last 34,374 decisions 25.80, 25.90, 25.47 and 25.56 dB against 25.81, 25.91, 25.47 and 25.57 dB in the float twin of its receiver (bound 0.5 dB), symbol errors in the last 34,339 decisions 2,042, 1,936, 2,602 and 2,427 against the twin's 2,042, 1,924, 2,596 and 2,395 | `make test` (`top_thp_track_long_400`) |
 | THP build, the same line with every threshold at reset | `STATUS.LOCK` never read 1 once the pairs are selected, `DIVERGE` with `irq` and TRACK left 4,108 beats after the reset values are written (bound 6,144, `DIV_COUNT` plus 2^(LEAK + 1)), MSE 0.44 to 0.46 then, 541 of 8,192 decisions wrong in the first 2,048 beats, trace exact against the model | `make test` (`top_thp_track_long_400_reset`) |
 | THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | no lock, the lost loop's MSE at 0.300 to 0.317 level squared, TRACK left by the MSE count 4,342 beats after the offset began (bound 40,960), trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (4,194 at 400 MBd, 4,165 to 4,303 at 200 MBd, by the MSE count); MSE 0.32 to 0.40 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
@@ -765,7 +765,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   interference alone and carries no timing. A phase step past the reach
   therefore costs a full retrain rather than a return by itself. In
   `top_thp_track_phase_step` a step of +20 codes ends TRACK by the MSE count
-  6,256 beats after the step, and the line is back in TRACK 260,472 beats
+  4,594 beats after the step, and the line is back in TRACK 258,810 beats
   after it, inside the start-up bound. A term on a linear estimate of the
   partner's precoded value, whose range ends at 16 levels either way, keeps
   its sign from 4 to 40 codes on every cable, and a float loop that adds it
