@@ -327,7 +327,7 @@ specification.
 | THP build decisions and line-driver words with the partner precoding, three cables, both rates, 64 echo and 32 NEXT taps | exact | `make test` (`top_thp_frozen_*`) |
 | The same at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd | exact, partner modulo count nonzero on 5,601 of 25,404 decisions | `make test` (`top_thp_frozen_mid_400_full`) |
 | Start-up from reset values as slave at 64 echo and 32 NEXT taps, mid cable, 400 MBd, only the alignment written: `train_state`, `phase_code`, decisions and soft values | exact against the model, lock in TRACK, at most 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.054 level squared | `make test` (`top_startup_mid_400`) |
-| THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.047 to 0.055 level squared (SNR 31.9 to 32.7 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
+| THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.041 to 0.054 level squared (SNR 32.0 to 33.2 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start or from the early start at 400 MBd, 6 of 8,192 at the master on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_long_200`, `top_link_early`), and by name (`make test-top_link_short_200`, `make test-top_link_early_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`), and by name (`make test-top_link_thp_short_200`) |
@@ -393,7 +393,7 @@ specification.
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (4,194 at 400 MBd, 4,165 to 4,303 at 200 MBd, by the MSE count); MSE 0.32 to 0.40 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Lines that PAM16 decisions hold, slave from the loaded set at 100 ppm, every divergence and lock register at reset, 65,536 beats of TRACK | short and mid cables at 400 MBd and the long cable at 200 MBd in both builds: lock read 138 to 148 beats in and at every poll after, `LOCK_LOST` and `DIVERGE` never set; over the last 8,192 beats no symbol error on the short and mid cables, 1 to 4 per pair on the long one in the THP build and 13 to 38 per pair in the DFE build (bound 1 %); MSE 0.015 to 0.019 (short), 0.032 to 0.043 (mid) and 0.055 to 0.092 (long) level squared | `make test` (`top_track_hold_short_400`, `top_track_hold_mid_400`, `top_track_hold_long_200`, `top_thp_track_hold_short_400`, `top_thp_track_hold_mid_400`, `top_thp_track_long_200`) |
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
-| Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | MSE below `LOCK_MSE` 4,418 beats after the swap, lock read 3,996 beats after that, sampling position -0.05 codes on average, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
+| Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | MSE below `LOCK_MSE` 5,762 beats after the swap, lock read 4,144 beats after that, sampling position -0.05 codes on average, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
 | THP build, the same with the mid-cable THP set, a step of +12 codes, EXCHANGE passed with the testbench as software | the phase stays at 12 codes through EQUALIZE and EXCHANGE, some `MSE_p` still above `LOCK_MSE` 8,192 beats after the swap, then the loop walks on to 16 to 22 codes (19.2 on average) with no lock, 4,652 of 8,192 decisions wrong and MSE 0.30 to 0.33 level squared at the end (fails), trace exact against the model | `make test` (`top_thp_track_step_after_cancel`, known issue) |
 | sec_ffe at full size, worst setup slack | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
