@@ -392,7 +392,7 @@ specification.
 | THP build, far end at 2,500 ppm, slave from the mid-cable THP set, reset divergence registers | no lock, the lost loop's MSE at 0.300 to 0.317 level squared, TRACK left by the MSE count 4,342 beats after the offset began (bound 40,960), trace exact against the model | `make test` (`top_thp_track_fast_2500_400`) |
 | Far ends at 2,500 and 5,000 ppm, slave from a loaded set, reset divergence registers | no lock, `DIVERGE` and TRACK left for IDLE within 40,960 beats of the offset (4,194 at 400 MBd, 4,165 to 4,303 at 200 MBd, by the MSE count); MSE 0.32 to 0.40 level squared, printed | `make test` (`top_track_fast_2500_400`, `_2500_200`, `_5000_400`, `_5000_200`) |
 | Lines that PAM16 decisions hold, slave from the loaded set at 100 ppm, every divergence and lock register at reset, 65,536 beats of TRACK | short and mid cables at 400 MBd and the long cable at 200 MBd in both builds: lock read 138 to 148 beats in and at every poll after, `LOCK_LOST` and `DIVERGE` never set; over the last 8,192 beats no symbol error on the short and mid cables, 1 to 4 per pair on the long one in the THP build and 13 to 38 per pair in the DFE build (bound 1 %); MSE 0.015 to 0.019 (short), 0.032 to 0.043 (mid) and 0.055 to 0.092 (long) level squared | `make test` (`top_track_hold_short_400`, `top_track_hold_mid_400`, `top_track_hold_long_200`, `top_thp_track_hold_short_400`, `top_thp_track_hold_mid_400`, `top_thp_track_long_200`) |
-| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.1 to 31.8 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
+| Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.2 to 32.0 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | MSE below `LOCK_MSE` 5,762 beats after the swap, lock read 4,144 beats after that, sampling position -0.05 codes on average, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
 | THP build, the same with the mid-cable THP set, a step of +12 codes, EXCHANGE passed with the testbench as software | the phase stays at 12 codes through EQUALIZE and EXCHANGE, some `MSE_p` still above `LOCK_MSE` 8,192 beats after the swap, then the loop walks on to 16 to 22 codes (19.2 on average) with no lock, 4,652 of 8,192 decisions wrong and MSE 0.30 to 0.33 level squared at the end (fails), trace exact against the model | `make test` (`top_thp_track_step_after_cancel`, known issue) |
 | sec_ffe at full size, worst setup slack | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
