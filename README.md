@@ -385,7 +385,7 @@ specification.
 | THP build, tracking from the mid-cable THP set and partner set as slave at 100 ppm, 64 echo and 32 NEXT taps | lock held, 0 symbol errors in 57,344 decisions (14,336 beats) after a settling time of 2,048 beats | `make test` (`top_thp_track_ppm`) |
 | THP build, phase steps of +8, -8 and +20 codes while tracking from the mid-cable set, 64 echo and 32 NEXT taps, then the retrain at reset values with `AUTO_RETRAIN` set | +8 and -8 back within 0.1 code on average with lock held and 0 symbol errors in 8,192 decisions; after +20 (past the detector's reach) `STATUS.LOCK` read 0 with `LOCK_LOST` 520 beats after the step (bound 4,096) and never 1 again in TRACK, `DIVERGE` and TRACK left 4,594 beats after it (MSE count, bound 36,864), one `retrain_req`, TRACK again 258,810 beats after the step (bound 400,000), lock read 4,680 beats into TRACK (bound 8,192), sampling position -1.48 codes on average and 0 symbol errors per pair in the 2,048 locked beats that follow (bound 1 %), trace exact against the model (321,389 decision beats); 568 s CPU with the model check on a loaded machine | `make test` (`top_thp_track_phase_step`) |
 | THP build, a bad set swapped in while tracking, every start-up and divergence register at its reset value (`MSE_DIV_THRESH` 0.148 level squared), then the retrain through EXCHANGE | `irq` with `DIVERGE` 4,660 beats after the swap (bound 20,000), TRACK again 258,874 beats after it (bound 400,000), trace exact against the model; MSE 0.039 to 0.051 after the retrain (bound 0.0568, the float THP twin's 0.039 to 0.051 at the same point plus 0.5 dB) and 0.033 to 0.041 on the good set, printed with no bound | `make test` (`top_thp_bad_set_retrain`), bound from `python3 -m dv.model.retrain_bound` |
-| THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; MSE 0.031 to 0.039 level squared on the mid-cable THP set | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
+| THP build, clip bursts freezing adaptation for the hold-off and during receive swaps, SNR and clip counters, and the clip, cadence, ingress, canceller, FEXT, FFE, slicer and training feedback overflow sources | exact against the model, every check of the DFE tests met; the MSE over each run, clip bursts included, is printed with no bound (0.19 to 0.44 level squared in `top_thp_clip_adapt`, 0.045 to 0.147 in `top_thp_clip_swap`) | `make test` (`top_thp_clip_adapt`, `top_thp_clip_swap`, `top_thp_counters`, `top_thp_irq_overflow`) |
 | A slave locked on the mid-cable set in TRACK whose far end turns to -2,500 ppm, divergence registers at their reset values, `AUTO_RETRAIN` set, 400 MBd, 64 echo and 32 NEXT taps | DFE build: `STATUS.LOCK` read 0 with `LOCK_LOST` 312 beats after the offset (bound 4,096; 104 when every closed eye counted) and never 1 again in TRACK, `DIVERGE` and TRACK left 4,456 beats after it (MSE count, bound 36,864), one `retrain_req` and TRACK again 16,915 beats after it, trace exact against the model. THP build: `STATUS.LOCK` read 0 520 beats after the offset and never 1 again in TRACK, TRACK left 4,664 beats after it (MSE count) and TRACK again 25,325 beats after it, trace exact against the model | `make test` (`top_track_lock_loss`, `top_thp_track_lock_loss`) |
 | THP build, slave from the loaded long-cable set at 100 ppm, 400 MBd, `LOCK_MSE` and `MSE_DIV_THRESH` raised to 0x004C00 as software does for a long line, twice `LOCK_LIMIT` in TRACK | lock read 148 beats in (bound 8,192) and low 3 times on the way, no `DIVERGE`, still in TRACK after 65,536 beats, MSE 0.222 to 0.241 level squared at the end, trace exact against the model; slicer SNR over the last 34,374 decisions 25.80, 25.90, 25.47 and 25.56 dB against 25.81, 25.91, 25.47 and 25.57 dB in the float twin of its receiver (bound 0.5 dB), symbol errors in the last 34,339 decisions 2,042, 1,936, 2,602 and 2,427 against the twin's 2,042, 1,924, 2,596 and 2,395 | `make test` (`top_thp_track_long_400`) |
 | THP build, the same line with every threshold at reset | `STATUS.LOCK` never read 1 once the pairs are selected, `DIVERGE` with `irq` and TRACK left 4,108 beats after the reset values are written (bound 6,144, `DIV_COUNT` plus 2^(LEAK + 1)), MSE 0.44 to 0.46 then, 541 of 8,192 decisions wrong in the first 2,048 beats, trace exact against the model | `make test` (`top_thp_track_long_400_reset`) |
