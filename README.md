@@ -192,17 +192,14 @@ group of tests runs in a process of its own and so compiles as a function
 of its own. The full-size THP build, added since, took 33 minutes of
 compile (1,783 CPU seconds, 2.0 GB peak in one process) with several other
 testbench builds and a layout run on the machine, where the reduced THP
-build took 24 minutes. In the last full `.ci/run`, on the otherwise idle
-8-core machine, `make test` took 80 minutes and 29,554 CPU seconds, with the
-full-size THP testbench built by its first test. It found two failures
-since fixed (`top_regs`, whose register table lacked `ACQ_TRY`, and two
-toggle reasons whose ports had moved, with a reason for the retry input of
-sec_adapt), which were rerun on their own afterwards, and six linked runs
-have since left `make test` for the sweep (2,213 CPU seconds together
-in that run). The whole run took 101 minutes, over the 90 minutes it is
-meant to keep to. Its formal proofs, coverage figures (with the toggle
-reasons fixed afterwards, over the same data), mutants (92 killed, 6 proved
-equivalent, 2 waived, none surviving) and elaboration passed.
+build took 24 minutes. The last full `.ci/run` ran on a clean clone on the
+8-core machine with two or three other processes beside it, seven tests at a
+time. `make test` took 87 minutes and 28,001 CPU seconds, with 327 passed
+and the 12 listed known failures, the full-size THP testbench built by its
+first test. Its formal proofs, coverage figures, mutants (92 killed, 6
+proved equivalent, 2 waived, none surviving) and elaboration passed, and the
+whole run took 104 minutes, over the 90 minutes it is meant to keep to. The
+tests have since been given the eighth core once the proofs end.
 
 | Target | What it does |
 | --- | --- |
@@ -786,11 +783,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- The last full `.ci/run` took 101 minutes on the 8-core machine, over the
-  90 minutes it is meant to keep to (the limit is 120), and `make test` took
-  80 of them. Six linked runs have since left `make test` (2,213 CPU
-  seconds), which does not bring it back under 90. The model checks of the
-  linked runs, about three minutes per port, are the largest share left.
+- The last full `.ci/run` took 104 minutes on the 8-core machine with
+  other processes beside it, over the 90 minutes it is meant to keep to (the
+  limit is 120), and `make test` took 87 of them. The model checks of the
+  linked runs, two to five minutes per port, are the largest share.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
