@@ -66,6 +66,9 @@ TFB_LEVEL = 9
 # path 3p + s: victim p and aggressor q
 PATH_VICTIM = np.repeat(np.arange(PAIRS), 3)
 PATH_AGGRESSOR = np.array([q for p in range(PAIRS) for q in AGGRESSORS[p]])
+PATH_VICTIM_LIST = PATH_VICTIM.tolist()
+ECHO_VICTIM = list(range(PAIRS))
+ECHO_AGGRESSOR = np.arange(PAIRS)
 
 # Landings of one cycle apply in this order, so that a hold overrides an
 # update. The INIT writes follow both.
@@ -260,7 +263,7 @@ class SegmentEngine:
 
         # adapter and control state
         self.landings = {}
-        self.rho = dither.seeds()
+        self.rho = dither.seeds().tolist()
         # canceller step rule: W_p, and S_p, W_p and the offsets as read for sample j
         self.weight = [0] * PAIRS
         self.rule_read = {}
@@ -383,11 +386,11 @@ class SegmentEngine:
         A word is used only when the shift drops bits; mask picks the updaters
         that make their update."""
         first = dither.BASE[name]
-        words = self.rho[first:first + count].copy()
+        words = self.rho[first:first + count]
         if shift > self.step_p[name]:
-            used = slice(first, first + count)
-            advanced = dither.advance(words)
-            self.rho[used] = advanced if mask is None else np.where(mask, advanced, words)
+            for k, word in enumerate(words):
+                if mask is None or mask[k]:
+                    self.rho[first + k] = dither.advance_word(word)
         return words
 
     def _land(self, cycle, priority, action):
@@ -409,6 +412,10 @@ class SegmentEngine:
         seq = self.seq
         last_state = None
         last_gear = None
+        handlers = self.handlers
+        beat_at = self.beat_at
+        start = self.start
+        span = len(beat_at)
         for cycle in range(self.start, self.stop + 1):
             self.filt_shift_before = self.controls.field(REG_FILT_CFG, 0, 4)
             rate_changed = self._apply_effective(cycle)
@@ -438,10 +445,12 @@ class SegmentEngine:
                 else:
                     self._write(write[0], write, judged=True)
 
-            for offset, handler in self.handlers:
-                index = self.beat(cycle - offset)
-                if index >= 0:
-                    handler(index, cycle)
+            for offset, handler in handlers:
+                position = cycle - offset - start
+                if 0 <= position < span:
+                    index = beat_at[position]
+                    if index >= 0:
+                        handler(index, cycle)
 
             self._end_of_cycle(cycle, rate_changed)
         self._close()
@@ -1387,32 +1396,32 @@ class SegmentEngine:
         p_bits = self.step_p["echo"]
 
         # updates of a pair under capture are dropped and leave its word alone
-        updating = np.ones(PAIRS, dtype=bool)
+        updating = [True] * PAIRS
         for capture in self.captures:
             if capture.act < cycle <= capture.last_decide:
                 updating[capture.pair] = False
-        for name, columns, victims in (("echo", PAIRS, np.arange(PAIRS)), ("next", PATHS, PATH_VICTIM)):
+        signs = direction.tolist()
+        for name, victims, aggressors in (("echo", ECHO_VICTIM, ECHO_AGGRESSOR),
+                                          ("next", PATH_VICTIM_LIST, PATH_AGGRESSOR)):
             chosen = [shifts[name][p] for p in victims]
-            making = np.array([s is not None for s in chosen]) & (updating if name == "echo" else True)
-            if not making.any():
+            making = [s is not None and (name != "echo" or updating[p]) for s, p in zip(chosen, victims)]
+            if not any(making):
                 continue
-            quarter = np.array([s or 0 for s in chosen], dtype=np.int64)
+            quarter = [s or 0 for s in chosen]
             first = dither.BASE[name]
-            words = self.rho[first:first + columns].copy()
-            used = making & steprule.dithered(quarter, p_bits)
-            self.rho[first:first + columns] = np.where(used, dither.advance(words), words)
+            words = self.rho[first:first + len(victims)]
+            for c, word in enumerate(words):
+                if making[c] and (quarter[c] >> 2) + steprule.MANTISSA_BITS > p_bits:
+                    self.rho[first + c] = dither.advance_word(word)
             taps = np.arange(group, self.taps[name], GROUPS)
             if not len(taps):
                 continue
-            if name == "echo":
-                rows = source[None, :] - taps[:, None]
-                regressors = self.symbols[rows, np.arange(PAIRS)]
-                signs = direction
-            else:
-                rows = source[PATH_VICTIM][None, :] - taps[:, None]
-                regressors = self.symbols[rows, PATH_AGGRESSOR]
-                signs = direction[PATH_VICTIM]
-            delta = signs * steprule.step(regressors, quarter, p_bits, words) * making
+            rows = source[victims][None, :] - taps[:, None]
+            regressors = self.symbols[rows, aggressors]
+            multipliers, addends, drops = steprule.column_terms(quarter, p_bits, words)
+            scale = np.array([signs[p] * make for p, make in zip(victims, making)], dtype=np.int64)
+            delta = ((regressors * np.array(multipliers, dtype=np.int64) + np.array(addends, dtype=np.int64))
+                     >> np.array(drops, dtype=np.int64)) * scale
             self._update(cycle + GROUP_LAND, name, slice(group, None, GROUPS), delta,
                          ok and bool(self.symbol_ok[rows].all()))
 

@@ -36,6 +36,14 @@ _LOW = np.array([_advance_one(w) for w in range(1 << 10)], dtype=np.int64)
 _HIGH = np.array([_advance_one(w << 10) for w in range(1 << 10)], dtype=np.int64)
 
 
+_LOW_WORDS = _LOW.tolist()
+_HIGH_WORDS = _HIGH.tolist()
+
+
+def advance_word(word):
+    return _LOW_WORDS[word & 1023] ^ _HIGH_WORDS[word >> 10]
+
+
 def seeds():
     return np.array([(SEED * (i + 1)) & MASK for i in range(WORDS)], dtype=np.int64)
 
