@@ -9,7 +9,7 @@ from .coef import FILTER_BY_NAME, decode
 from .fixed import clip, sign_extend, unpack, wrap
 from .params import AGGRESSORS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
-from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
+from .sec_model import Ingress, clipped, residual_one, slice_modulo_one, slice_one
 from .timing import eye_open, TimingLoop, detector
 from .regs import GAIN_GEARS_LSB, REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, EXCHANGE, IDLE, INIT, LOOP_STATES, MSE_STATES,
@@ -27,10 +27,17 @@ ALIGN_OFFSET = sec("ALIGN_OFFSET")
 CHAIN_LAG = sec("FEXT_CHAIN_LAG")
 REBUILT_LAG = sec("FEXT_REBUILT_LAG")
 THP_FRAC = sec("THP_FRAC")
+OPERAND_HALF = 1 << (THP_FRAC - 1)
 TABLE_TAPS = sec("DFE_TABLE_TAPS")
 ERRQ_W = sec("ERRQ_W")
 ERRQ_SHIFT = sec("ERRQ_SHIFT")
+ERRQ_MIN, ERRQ_MAX = -(1 << (ERRQ_W - 1)), (1 << (ERRQ_W - 1)) - 1
+ERR_MIN, ERR_MAX = -(1 << (sec("ERR_W") - 1)), (1 << (sec("ERR_W") - 1)) - 1
+SOFT_FRAC = sec("SOFT_FRAC")
 FFEQ_MAX = (1 << (sec("FFEQ_W") - 1)) - 1
+FFE_SHIFT = sec("FFE_SHIFT")
+FFE_HALF = 1 << (FFE_SHIFT - 1)
+FFE_OUT_MIN, FFE_OUT_MAX = -(1 << (sec("FFE_OUT_W") - 1)), (1 << (sec("FFE_OUT_W") - 1)) - 1
 # a build with fewer FFE taps keeps the canceller cycles of the full size
 CANCEL_LEAD = sec("EF_LEAD") + sec("FFE_PRE")
 FB_DECIDE = sec("FB_DECIDE")
@@ -67,6 +74,7 @@ TFB_LEVEL = 9
 PATH_VICTIM = np.repeat(np.arange(PAIRS), 3)
 PATH_AGGRESSOR = np.array([q for p in range(PAIRS) for q in AGGRESSORS[p]])
 PATH_VICTIM_LIST = PATH_VICTIM.tolist()
+PATH_AGGRESSOR_LIST = PATH_AGGRESSOR.tolist()
 ECHO_VICTIM = list(range(PAIRS))
 ECHO_AGGRESSOR = np.arange(PAIRS)
 
@@ -587,16 +595,17 @@ class SegmentEngine:
             return None
         data = self.data
         if data.design_present[n]:
-            levels, softs = 2 * data.design_index[n] - 15, data.design_soft[n]
+            indices, softs = data.design_index[n], data.design_soft[n]
         elif self.known[n]:
-            levels, softs = 2 * self.index[n] - 15, self.soft[n]
+            indices, softs = self.index[n], self.soft[n]
         else:
             return None
+        levels = [2 * index - 15 for index in indices.tolist()]
         if not self.build.thp:
-            return levels.tolist(), softs.tolist(), levels.tolist()
+            return levels, softs.tolist(), levels
         if not self.hat_ok[self.pad + n]:
             return None
-        return levels.tolist(), softs.tolist(), self.hat[self.pad + n].tolist()
+        return levels, softs.tolist(), self.hat[self.pad + n].tolist()
 
     def _hold_live(self):
         """FFE_HOLD.ENABLE and SOURCE set: the first precursor hold waits for the loop to settle."""
@@ -947,7 +956,7 @@ class SegmentEngine:
 
         # chain input for output m: a_q(m - 8 - A_p)
         source = pad + m - ALIGN_OFFSET - self.data.align[m]
-        echo_symbols = self.symbols[source, np.arange(PAIRS)]
+        echo_symbols = self.symbols[source, ECHO_AGGRESSOR]
         next_symbols = self.symbols[source[PATH_VICTIM], PATH_AGGRESSOR]
         echo, echo_known = self._taps("echo", base=m)
         nxt, next_known = self._taps("next", base=m)
@@ -956,9 +965,12 @@ class SegmentEngine:
         if not (echo_known and next_known and self.symbol_ok[source].all()):
             self.replica_bad[pad + m:pad + m + max(echo.shape[0], nxt.shape[0])] = True
 
-        replica = self.echo_sum[pad + m] + self.next_sum[pad + m].reshape(PAIRS, 3).sum(axis=1)
-        value, overflow = (residual_thp if self.build.thp else residual)(self.trimmed[m], replica)
-        self.residual[pad + m] = value
+        thp = bool(self.build.thp)
+        echo_row = self.echo_sum[pad + m].tolist()
+        next_row = self.next_sum[pad + m].tolist()
+        self.residual[pad + m] = [
+            residual_one(trimmed, echo_row[p] + next_row[3 * p] + next_row[3 * p + 1] + next_row[3 * p + 2], thp)
+            for p, trimmed in enumerate(self.trimmed[m].tolist())]
         self.residual_ok[pad + m] = not (self.replica_bad[pad + m] or self.data.residual_bad[m]
                                          or not self.trimmed_known[m])
 
@@ -1006,22 +1018,23 @@ class SegmentEngine:
             self.y_bad[first:first + taps.shape[0]] = True
         n = i - self.pre
         if n >= 0:
-            limit = 1 << (sec("FFE_OUT_W") - 1)
-            shift = sec("FFE_SHIFT")
-            self.y[n] = clip((self.ffe_sum[pad + n] + (1 << (shift - 1))) >> shift, -limit, limit - 1)
+            self.y[n] = [min(max((value + FFE_HALF) >> FFE_SHIFT, FFE_OUT_MIN), FFE_OUT_MAX)
+                         for value in self.ffe_sum[pad + n].tolist()]
 
     def _short(self, n, taps_dfe, lags_fext):
-        pad = self.pad
-        total = np.zeros(PAIRS, dtype=np.int64)
+        row = self.pad + n
+        thp = self.build.thp
+        total = [0] * PAIRS
         known = True
-        if taps_dfe and not self.build.thp:
+        if taps_dfe and not thp:
             dfe, dfe_known = self._taps("dfe", uniform=n)
             known &= dfe_known
             for k in taps_dfe:
                 if k <= dfe.shape[0]:
-                    total += dfe[k - 1] * self.hat[pad + n - k]
-                    known &= bool(self.hat_ok[pad + n - k])
-        if taps_dfe and self.build.thp:
+                    for p, (tap, value) in enumerate(zip(dfe[k - 1].tolist(), self.hat[row - k].tolist())):
+                        total[p] += tap * value
+                    known &= bool(self.hat_ok[row - k])
+        if taps_dfe and thp:
             self._training_short(n, taps_dfe)
         if lags_fext:
             fext, fext_known = self._taps("fext", uniform=n)
@@ -1029,29 +1042,35 @@ class SegmentEngine:
             for lag in lags_fext:
                 if lag - 2 >= fext.shape[0]:
                     continue
-                if self.build.thp and lag >= REBUILT_LAG:
-                    products = self._operand_products(fext[lag - 2], self.operand[pad + n - lag][PATH_AGGRESSOR])
-                    known &= bool(self.operand_ok[pad + n - lag])
+                taps = fext[lag - 2].tolist()
+                if thp and lag >= REBUILT_LAG:
+                    source = self.operand[row - lag].tolist()
+                    products = [(tap * source[q] + OPERAND_HALF) >> THP_FRAC
+                                for tap, q in zip(taps, PATH_AGGRESSOR_LIST)]
+                    known &= bool(self.operand_ok[row - lag])
                 else:
-                    products = fext[lag - 2] * self.hat[pad + n - lag][PATH_AGGRESSOR]
-                    known &= bool(self.hat_ok[pad + n - lag])
-                total += products.reshape(PAIRS, 3).sum(axis=1)
-        self.partial[pad + n] -= total
+                    source = self.hat[row - lag].tolist()
+                    products = [tap * source[q] for tap, q in zip(taps, PATH_AGGRESSOR_LIST)]
+                    known &= bool(self.hat_ok[row - lag])
+                for p in range(PAIRS):
+                    total[p] += products[3 * p] + products[3 * p + 1] + products[3 * p + 2]
+        self.partial[row] -= total
         if not known:
-            self.feedback_bad[pad + n] = True
+            self.feedback_bad[row] = True
 
     def _training_short(self, n, taps):
         """Training feedback taps 1 to 4, in the cycles of the DFE build's taps."""
-        pad = self.pad
+        row = self.pad + n
         values, known = self._taps("tfb", uniform=n)
-        total = np.zeros(PAIRS, dtype=np.int64)
+        total = [0] * PAIRS
         for k in taps:
             if k <= values.shape[0]:
-                total += values[k - 1] * training_level(self.hat[pad + n - k])
-                known &= bool(self.hat_ok[pad + n - k])
-        self.training_partial[pad + n] += total
+                for p, (tap, value) in enumerate(zip(values[k - 1].tolist(), self.hat[row - k].tolist())):
+                    total[p] += tap * (TFB_LEVEL if value >= 0 else -TFB_LEVEL)
+                known &= bool(self.hat_ok[row - k])
+        self.training_partial[row] += total
         if not known:
-            self.training_bad[pad + n] = True
+            self.training_bad[row] = True
 
     @staticmethod
     def _operand_products(taps, operands):
@@ -1074,47 +1093,51 @@ class SegmentEngine:
         n = b - self.pre
         if n < 0 or n >= self.decisions:
             return
-        pad = self.pad
+        row = self.pad + n
+        thp = self.build.thp
         pam2 = self.seq.state in PAM2_STATES
-        self.pam2[pad + n] = pam2
-        if self.build.thp:
+        self.pam2[row] = pam2
+        if thp:
             self._rebuild_ahead(n)
-        z = self.y[n] + self.partial[pad + n] - self.dfe_tail[pad + n] - self.fext_tail[pad + n]
+        z = [y + partial - dfe - fext for y, partial, dfe, fext in
+             zip(self.y[n].tolist(), self.partial[row].tolist(), self.dfe_tail[row].tolist(),
+                 self.fext_tail[row].tolist())]
         training_bad = False
-        if self.build.thp and pam2:
-            z -= self.training_partial[pad + n] + self.training_tail[pad + n]
-            training_bad = bool(self.training_bad[pad + n])
-        if self.build.thp:
-            index, soft, error, unfolded, _ = slice_modulo(z, pam2)
+        if thp and pam2:
+            z = [value - (partial + tail) for value, partial, tail in
+                 zip(z, self.training_partial[row].tolist(), self.training_tail[row].tolist())]
+            training_bad = bool(self.training_bad[row])
+        if thp:
+            index, soft, error, unfolded = zip(*[slice_modulo_one(value, pam2) for value in z])
         else:
-            index, soft, error, _ = slice_value(z, pam2)
-            unfolded = 2 * index - 15
+            index, soft, error = zip(*[slice_one(value, pam2) for value in z])
+            unfolded = [2 * value - 15 for value in index]
         self.index[n] = index
         self.soft[n] = soft
         self.z[n] = z
-        known = not (self.y_bad[pad + n] or self.feedback_bad[pad + n] or training_bad)
+        known = not (self.y_bad[row] or self.feedback_bad[row] or training_bad)
         self.known[n] = known
         data = self.data
         forced = n < data.flush_from or data.undefined[n] or not known
         if forced and data.design_present[n]:
-            levels = 2 * data.design_index[n] - 15
-            limit = 1 << (sec("ERR_W") - 1)
-            self.error[pad + n] = clip(data.design_soft[n] - (levels << sec("SOFT_FRAC")), -limit, limit - 1)
-            self.error_ok[pad + n] = True
-            if self.build.thp:
+            levels = [2 * value - 15 for value in data.design_index[n].tolist()]
+            design_soft = data.design_soft[n].tolist()
+            error = [min(max(value - (level << SOFT_FRAC), ERR_MIN), ERR_MAX)
+                     for value, level in zip(design_soft, levels)]
+            self.error_ok[row] = True
+            if thp:
                 # u is not on the port; the model's modulo count holds where its soft value agrees
-                self.hat[pad + n] = levels + (unfolded - (2 * index - 15))
-                self.hat_ok[pad + n] = not self.y_bad[pad + n] and bool((soft == data.design_soft[n]).all())
+                self.hat[row] = [level + (u - (2 * i - 15)) for level, u, i in zip(levels, unfolded, index)]
+                self.hat_ok[row] = not self.y_bad[row] and list(soft) == design_soft
             else:
-                self.hat[pad + n] = levels
-                self.hat_ok[pad + n] = True
+                self.hat[row] = levels
+                self.hat_ok[row] = True
         else:
-            self.hat[pad + n] = unfolded
-            self.error[pad + n] = error
-            self.hat_ok[pad + n] = known or not forced
-            self.error_ok[pad + n] = known or not forced
-        limit = 1 << (ERRQ_W - 1)
-        self.errq[pad + n] = clip(self.error[pad + n] >> ERRQ_SHIFT, -limit, limit - 1)
+            self.hat[row] = unfolded
+            self.hat_ok[row] = known or not forced
+            self.error_ok[row] = known or not forced
+        self.error[row] = error
+        self.errq[row] = [min(max(value >> ERRQ_SHIFT, ERRQ_MIN), ERRQ_MAX) for value in error]
 
     # partner sequence rebuilt for FEXT (THP build)
 

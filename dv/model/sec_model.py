@@ -102,6 +102,46 @@ def slice_modulo(z, pam2=False):
     return index, soft, error, level(index) + 32 * count, overflow
 
 
+SOFT_MIN, SOFT_MAX = -(1 << (SOFT_W - 1)), (1 << (SOFT_W - 1)) - 1
+ERR_MIN, ERR_MAX = -(1 << (ERR_W - 1)), (1 << (ERR_W - 1)) - 1
+SOFT_HALF = 1 << (SOFT_SHIFT - 1)
+FOLD_SHIFT = sec("FOLD_SHIFT")
+FOLD_COUNT_MAX = sec("FOLD_COUNT_MAX")
+
+
+def slice_one(z, pam2=False):
+    """slice_value() for one plain int z, without the overflow flag: (index, soft, error)."""
+    if pam2:
+        index = PAM2_HIGH if z >= 0 else PAM2_LOW
+    else:
+        index = min(max((z >> (SLICE_FRAC + 1)) + LEVELS // 2, 0), LEVELS - 1)
+    soft = min(max((z + SOFT_HALF) >> SOFT_SHIFT, SOFT_MIN), SOFT_MAX)
+    error = min(max(soft - ((2 * index - (LEVELS - 1)) << SOFT_FRAC), ERR_MIN), ERR_MAX)
+    return index, soft, error
+
+
+def slice_modulo_one(z, pam2=False):
+    """slice_modulo() for one plain int z, without the overflow flag: (index, soft, error, unfolded)."""
+    count = 0
+    if not pam2:
+        count = min(max((z + (1 << (FOLD_SHIFT - 1))) >> FOLD_SHIFT, -FOLD_COUNT_MAX), FOLD_COUNT_MAX)
+        z -= count << FOLD_SHIFT
+    index, soft, error = slice_one(z, pam2)
+    return index, soft, error, 2 * index - (LEVELS - 1) + 32 * count
+
+
+RES_MIN, RES_MAX = -(1 << (RES_W - 1)), (1 << (RES_W - 1)) - 1
+THP_RES_UP = sec("THP_CANCEL_FRAC") - sec("TRIM_FRAC")
+THP_RES_SHIFT = sec("THP_RES_SHIFT")
+
+
+def residual_one(trimmed, replica_value, thp=False):
+    """residual(), or residual_thp() with thp, for one plain int sample, without the overflow flag."""
+    up, shift = (THP_RES_UP, THP_RES_SHIFT) if thp else (RES_UP, RES_SHIFT)
+    value = ((trimmed << up) - replica_value + (1 << (shift - 1))) >> shift
+    return min(max(value, RES_MIN), RES_MAX)
+
+
 def residual_thp(trimmed, replica_value):
     """THP build: residual r (Q13.3) from a trimmed sample and a Q22.16 replica."""
     up = sec("THP_CANCEL_FRAC") - sec("TRIM_FRAC")
