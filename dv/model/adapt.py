@@ -217,6 +217,9 @@ class SegmentEngine:
         taps = {name: FILTER_BY_NAME[name].taps(build) for name in RECEIVE_NAMES}
         taps["tfb"] = FILTER_BY_NAME["tfb"].taps(build)
         self.taps = taps
+        # taps of each update group, as a column
+        self.group_taps = {name: [np.arange(group, taps[name], GROUPS)[:, None] for group in range(GROUPS)]
+                           for name in ("echo", "next")}
         self.pad = pad = max(taps["echo"], taps["next"]) + 2 * (1 << sec("ALIGN_W")) + 2 * taps["ffe"] + 64
         total = count + pad + max(taps.values()) + 64
         self.levels = np.zeros((total, PAIRS), dtype=np.int64)
@@ -1424,27 +1427,40 @@ class SegmentEngine:
             if capture.act < cycle <= capture.last_decide:
                 updating[capture.pair] = False
         signs = direction.tolist()
-        for name, victims, aggressors in (("echo", ECHO_VICTIM, ECHO_AGGRESSOR),
-                                          ("next", PATH_VICTIM_LIST, PATH_AGGRESSOR)):
-            chosen = [shifts[name][p] for p in victims]
-            making = [s is not None and (name != "echo" or updating[p]) for s, p in zip(chosen, victims)]
-            if not any(making):
+        for name, victims, aggressors, sources in (("echo", ECHO_VICTIM, ECHO_AGGRESSOR, source),
+                                                   ("next", PATH_VICTIM_LIST, PATH_AGGRESSOR, source[PATH_VICTIM])):
+            # multiplier and right shift of each victim pair's step, None for a pair that makes no update
+            terms = []
+            for p, quarter in enumerate(shifts[name]):
+                if quarter is None or name == "echo" and not updating[p]:
+                    terms.append(None)
+                    continue
+                whole = (quarter >> 2) + steprule.MANTISSA_BITS
+                mantissa = steprule.MANTISSA[quarter & 3]
+                terms.append((mantissa << (p_bits - whole), 0) if whole <= p_bits else (mantissa, whole - p_bits))
+            if all(term is None for term in terms):
                 continue
-            quarter = [s or 0 for s in chosen]
+
+            # per column: multiplier, dither addend, shift and sign; a column that drops bits uses its word
             first = dither.BASE[name]
-            words = self.rho[first:first + len(victims)]
-            for c, word in enumerate(words):
-                if making[c] and (quarter[c] >> 2) + steprule.MANTISSA_BITS > p_bits:
-                    self.rho[first + c] = dither.advance_word(word)
-            taps = np.arange(group, self.taps[name], GROUPS)
+            columns = [[], [], [], []]
+            for c, p in enumerate(victims):
+                if terms[p] is None:
+                    multiplier, addend, drop, sign_used = 0, 0, 0, 0
+                else:
+                    (multiplier, drop), addend, sign_used = terms[p], 0, signs[p]
+                    if drop:
+                        word = self.rho[first + c]
+                        addend = word & ((1 << drop) - 1)
+                        self.rho[first + c] = dither.advance_word(word)
+                for column, value in zip(columns, (multiplier, addend, drop, sign_used)):
+                    column.append(value)
+            taps = self.group_taps[name][group]
             if not len(taps):
                 continue
-            rows = source[victims][None, :] - taps[:, None]
-            regressors = self.symbols[rows, aggressors]
-            multipliers, addends, drops = steprule.column_terms(quarter, p_bits, words)
-            scale = np.array([signs[p] * make for p, make in zip(victims, making)], dtype=np.int64)
-            delta = ((regressors * np.array(multipliers, dtype=np.int64) + np.array(addends, dtype=np.int64))
-                     >> np.array(drops, dtype=np.int64)) * scale
+            rows = sources[None, :] - taps
+            multiplier, addend, drop, sign_used = np.array(columns, dtype=np.int64)
+            delta = ((self.symbols[rows, aggressors] * multiplier + addend) >> drop) * sign_used
             self._update(cycle + GROUP_LAND, name, slice(group, None, GROUPS), delta,
                          ok and bool(self.symbol_ok[rows].all()))
 
