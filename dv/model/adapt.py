@@ -7,13 +7,14 @@ import numpy as np
 from . import dither, steprule
 from .coef import FILTER_BY_NAME, decode
 from .fixed import clip, sign_extend, unpack, wrap
-from .params import AGGRESSORS, PAIRS, PATHS, sec
+from .params import AGGRESSORS, DEFS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual_one, slice_modulo_one, slice_one
 from .timing import eye_open, TimingLoop, detector
 from .regs import GAIN_GEARS_LSB, REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, EXCHANGE, IDLE, INIT, LOOP_STATES, MSE_STATES,
-                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer, mse_code)
+                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer, mse_code,
+                        step_address)
 
 GUARD = sec("GUARD_W")
 LIVE_W = sec("LIVE_W")
@@ -55,6 +56,8 @@ TIMING_UPDATE = sec("TIMING_UPDATE")
 GAIN_GEARS_ADDRESS = sec("REG_GEAR_LEN_1")
 GAIN_GEARS_W = sec("GEAR_W")
 RULE_READ = sec("RULE_READ")
+# a step table entry
+STEP_MASK = (1 << 5) - 1
 STEP_P = {"echo": sec("STEP_P_CANCEL"), "next": sec("STEP_P_CANCEL"), "fext": sec("STEP_P_FB"),
           "dfe": sec("STEP_P_FB"), "tfb": sec("STEP_P_FB"), "ffe": sec("STEP_P_FFE")}
 # FEXT lags from REBUILT_LAG on take the operand o (Q7.5) in the THP build
@@ -84,13 +87,24 @@ UPDATE, HOLD = 0, 2
 # a hold that keeps the live value reads it before any landing of its cycle
 KEEP_READ = -1
 REG_ACQ_TRY = sec("REG_ACQ_TRY")
+IRQ_BITS = {name[8:]: value for name, value in DEFS.items() if name.startswith("SEC_IRQ_")}
+REG_FFE_HOLD = sec("REG_FFE_HOLD")
+REG_CLIP_CFG = sec("REG_CLIP_CFG")
+REG_MSE_CFG = sec("REG_MSE_CFG")
+REG_LINK = sec("REG_LINK")
+REG_TIMING_CFG = sec("REG_TIMING_CFG")
+REG_LOCK_MSE = sec("REG_LOCK_MSE")
+REG_PHASE_CFG = sec("REG_PHASE_CFG")
+REG_LOCK_CFG = sec("REG_LOCK_CFG")
+PHASE_W = sec("PHASE_W")
 ACQ_LIMIT_W = sec("ACQ_LIMIT_W")
 RETRY_NAMES = {"ffe", "dfe", "tfb"}
 
 
 def saturate_live(values):
-    result = clip(values, LIVE_MIN, LIVE_MAX)
-    return result, bool((result != values).any())
+    if values.size and (values.max() > LIVE_MAX or values.min() < LIVE_MIN):
+        return clip(values, LIVE_MIN, LIVE_MAX), True
+    return values, False
 
 
 def quantize_ffe(taps, shift):
@@ -292,7 +306,7 @@ class SegmentEngine:
         self.rate_writes = {}
         self.effective = {}
         self.controls = Controls(dict(self.regs.words))
-        self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        self.leak_before = self.controls.field(REG_MSE_CFG, 0, 4)
         # MSE_p as shown in the reset cycle and each cycle since, for SNR_p two cycles behind
         self.mse_shown = [None, [0] * PAIRS]
         self.cache = {}
@@ -323,7 +337,7 @@ class SegmentEngine:
         self.settled_changes = [(self.start, False)]
         self.timing_pairs = {}
         self.timing_known = True
-        self.kp_before = self.controls.field(sec("REG_TIMING_CFG"), 8, 5)
+        self.kp_before = self.controls.field(REG_TIMING_CFG, 8, 5)
         self.phases = [(self.start, 0)]
 
         self.handlers = [
@@ -354,7 +368,9 @@ class SegmentEngine:
         row = STEP_ROW.get(state)
         if row is None:
             return STEP_STOP
-        return self.controls.step(CLASS_INDEX[name], row, self.seq.gear)
+        gear = self.seq.gear
+        word = self.controls.words.get(step_address(CLASS_INDEX[name], row, gear >> 2), 0)
+        return word >> (8 * (gear & 3)) & STEP_MASK
 
     def pending(self, cycle):
         swap = self.swap
@@ -503,14 +519,14 @@ class SegmentEngine:
             self._clear_receive()
             self.retry_clear_at = None
             note(f"equalizer clear of the retry in cycle {cycle - 1}")
-        source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
+        source = self.controls.field(REG_FFE_HOLD, 30, 1)
         if seq.state in LOOP_STATES and not self.controls.ctrl("MASTER") and \
-                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_settled):
+                self.controls.field(REG_FFE_HOLD, 31, 1) and (not source or self.loop_settled):
             if source:
                 kept = {}
                 drift = None
-                if self.controls.field(sec("REG_FFE_HOLD"), 29, 1) and self.timing.lock:
-                    ratio = sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 18, HOLD_RATIO_W), HOLD_RATIO_W)
+                if self.controls.field(REG_FFE_HOLD, 29, 1) and self.timing.lock:
+                    ratio = sign_extend(self.controls.field(REG_FFE_HOLD, 18, HOLD_RATIO_W), HOLD_RATIO_W)
                     drift = (cycle + 1, main_tap * int(ratio))
                 self._land(cycle + 1, KEEP_READ, lambda: kept.update(value=self._hold_read()))
                 self._land(cycle + 1, HOLD, lambda: self._hold(kept["value"], drift))
@@ -524,7 +540,7 @@ class SegmentEngine:
         index = self.beat(cycle - ING_LAT)
         if index >= 0:
             if self.clip_any[index]:
-                self.clip_count = self.controls.field(sec("REG_CLIP_CFG"), 16, 16)
+                self.clip_count = self.controls.field(REG_CLIP_CFG, 16, 16)
             elif self.clip_count:
                 self.clip_count -= 1
 
@@ -537,14 +553,14 @@ class SegmentEngine:
         seq.count_unlocked(self.controls, index >= 0, self.timing.lock)
         self._timing_step(cycle)
         leak_shift = self.leak_before
-        self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        self.leak_before = self.controls.field(REG_MSE_CFG, 0, 4)
         state = seq.state
-        seq.armed = self.precoder_armed and bool(self.controls.field(sec("REG_LINK"), 0, 1))
+        seq.armed = self.precoder_armed and bool(self.controls.field(REG_LINK, 0, 1))
         events = seq.advance(cycle, index >= 0, self.controls, halt, start, self.pending(cycle), rate_changed,
                              leak_shift)
         self._timing_finish(cycle, state)
         for name, when in events:
-            self.events.setdefault(when, []).append(sec("IRQ_" + name))
+            self.events.setdefault(when, []).append(IRQ_BITS[name])
         self._link_end_of_cycle(cycle, state)
         if seq.init_entry is not None:
             self.init_at = seq.init_entry
@@ -560,9 +576,8 @@ class SegmentEngine:
             self.precoder_armed = False
         if state == INIT:
             # a LINK write that takes effect in an INIT cycle is lost as well
-            link = sec("REG_LINK")
-            self.controls.words[link] = self.controls.words.get(link, 0) & ~1
-            self.regs.words[link] &= ~1
+            self.controls.words[REG_LINK] = self.controls.words.get(REG_LINK, 0) & ~1
+            self.regs.words[REG_LINK] &= ~1
         if self.seq.exchange_pass:
             self.precoder_armed = False
             self._armed_swap_start(cycle)
@@ -587,7 +602,7 @@ class SegmentEngine:
     # timing loop
 
     def _timing_pairs(self, b, cycle):
-        self.timing_pairs[b] = self.controls.field(sec("REG_TIMING_CFG"), 0, 4)
+        self.timing_pairs[b] = self.controls.field(REG_TIMING_CFG, 0, 4)
 
     def _decision_beat(self, b):
         """Levels, softs and detector weights w of the m_decision beat that follows sample beat b, or None.
@@ -612,8 +627,7 @@ class SegmentEngine:
 
     def _hold_live(self):
         """FFE_HOLD.ENABLE and SOURCE set: the first precursor hold waits for the loop to settle."""
-        hold = sec("REG_FFE_HOLD")
-        return bool(self.controls.field(hold, 31, 1) and self.controls.field(hold, 30, 1))
+        return bool(self.controls.field(REG_FFE_HOLD, 31, 1) and self.controls.field(REG_FFE_HOLD, 30, 1))
 
     def _timing_step(self, cycle):
         controls = self.controls
@@ -639,8 +653,8 @@ class SegmentEngine:
                     z = None
                     open_eye = False
         # Q: MSE_p as shown in this cycle below LOCK_MSE on every pair selected now
-        selected = controls.field(sec("REG_TIMING_CFG"), 0, 4)
-        threshold = controls.field(sec("REG_LOCK_MSE"), 0, 24)
+        selected = controls.field(REG_TIMING_CFG, 0, 4)
+        threshold = controls.field(REG_LOCK_MSE, 0, 24)
         quiet = all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
         attempt = running and self.seq.state == EQUALIZE
         self.retry_want = self.timing.retry_wanted(attempt, controls.field(REG_ACQ_TRY, 0, ACQ_LIMIT_W))
@@ -649,10 +663,10 @@ class SegmentEngine:
             self.timing.retries = 0
         moved = self.seq.state in (INIT, IDLE) and (self.state_before == EQUALIZE or self.seq.lock_ended)
         lost, saturated = self.timing.end_of_cycle(
-            running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
-            controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
+            running, master, controls.field(REG_PHASE_CFG, 0, PHASE_W),
+            controls.field(REG_LOCK_CFG, 0, 16), z, self.kp_before, controls.field(REG_TIMING_CFG, 16, 5),
             present, open_eye, self.seq.state == EQUALIZE and self._hold_live(), quiet, moved, attempt, b >= 0)
-        self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
+        self.kp_before = controls.field(REG_TIMING_CFG, 8, 5)
         if not running and master:
             # the master code reloads the whole loop state
             self.timing_known = True
@@ -928,7 +942,7 @@ class SegmentEngine:
         if tap < 0:
             return
         if kept is None:
-            value = int(sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 0, COEF_W), COEF_W)) << GUARD
+            value = int(sign_extend(self.controls.field(REG_FFE_HOLD, 0, COEF_W), COEF_W)) << GUARD
             known = True
         else:
             value, known = kept
@@ -1245,6 +1259,8 @@ class SegmentEngine:
             self.mse_taken[pad + m] = True
         if not self._adapting(cycle):
             return
+        if self.shift("ffe") == STEP_STOP and self.shift("dfe") == STEP_STOP and self.shift("fext") == STEP_STOP:
+            return
         direction = sign(self.error[pad + m])
         error_ok = bool(self.error_ok[pad + m])
         gain = self._gain_gear()
@@ -1303,8 +1319,8 @@ class SegmentEngine:
     def _take_ffe_quant(self, b, cycle):
         j = b - CANCEL_LEAD
         taps, known = self._ffe_live_for_quant(cycle)
-        shift = self.filt_shift_before
-        self.ffe_quant[j] = (quantize_ffe(taps >> GUARD, shift), known)
+        # quantized where a filtered update uses it
+        self.ffe_quant[j] = (taps >> GUARD, self.filt_shift_before, known)
 
     def _ffe_live_for_quant(self, cycle):
         swap = self.swap
@@ -1322,8 +1338,8 @@ class SegmentEngine:
 
     def _canceller_updates(self, b, cycle):
         j = b - CANCEL_LEAD
-        quant, quant_known = self.ffe_quant.pop(j, (None, False))
-        powers, weights, main_known, armed = self.rule_read.pop(j, (None, [0] * PAIRS, False, None))
+        ffe_taps, quant_shift, quant_known = self.ffe_quant.pop(j, (None, 0, False))
+        monitors, weights, main_known, armed = self.rule_read.pop(j, (None, [0] * PAIRS, False, None))
         offsets = self.offset_read.pop(j, 0)
         if not self._adapting(cycle):
             return
@@ -1333,6 +1349,7 @@ class SegmentEngine:
             error = self.residual[pad + j]
             ok = bool(self.residual_ok[pad + j]) and j >= 0
         elif self.controls.ctrl("FILTERED"):
+            quant = quantize_ffe(ffe_taps, quant_shift)
             taps = quant.shape[0]
             rows = slice(pad + j - self.pre, pad + j - self.pre + taps)
             error = (quant * self.errq[rows]).sum(axis=0)
@@ -1340,9 +1357,12 @@ class SegmentEngine:
         else:
             error = self.error[pad + j]
             ok = bool(self.error_ok[pad + j])
-        direction = sign(error)
         group = j % GROUPS
-        powers = powers[seq.state == CANCEL] if powers else [steprule.POWER_MIN] * PAIRS
+        if monitors:
+            cancel = seq.state == CANCEL
+            powers = [steprule.error_power(cancel, residual, mse, main) for residual, mse, main in zip(*monitors)]
+        else:
+            powers = [steprule.POWER_MIN] * PAIRS
         source = pad + j - ALIGN_OFFSET - self.data.align[max(j, 0)]
         # an average still filling after INIT gives the table step and adds nothing
         armed = bool(armed and armed[seq.state == CANCEL])
@@ -1351,9 +1371,12 @@ class SegmentEngine:
         if self.shift("echo") != STEP_STOP and armed:
             self._land(cycle + 1, UPDATE, self._weight_landing(cycle + 1, powers))
         if self.controls.field(steprule.REG_STEP_RULE, 0, 1):
+            direction = [1 if value >= 0 else -1 for value in error.tolist()]
             self._rule_updates(cycle, j, direction, ok and (main_known or seq.state == CANCEL), group, source,
                                powers, weights, offsets, armed)
             return
+
+        direction = sign(error)
 
         shift = self.shift("echo")
         if shift != STEP_STOP:
@@ -1387,12 +1410,11 @@ class SegmentEngine:
         j = b - CANCEL_LEAD
         taps, known = self._ffe_live_for_quant(cycle)
         main = (taps[self.pre] >> GUARD).tolist()
-        # CANCEL or not is told by the state of G
-        powers = {cancel: [steprule.error_power(cancel, self.seq.res[p], self.seq.mse[p], main[p]) for p in range(PAIRS)]
-                  for cancel in (True, False)}
-        leak = 1 << self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        # CANCEL or not is told by the state of G, so S_p is worked out there from what is read now
+        monitors = (list(self.seq.res), list(self.seq.mse), main)
+        leak = 1 << self.controls.field(REG_MSE_CFG, 0, 4)
         armed = {True: self.seq.res_count >= leak, False: self.seq.mse_count >= leak}
-        self.rule_read[j] = (powers, list(self.weight), known, armed)
+        self.rule_read[j] = (monitors, list(self.weight), known, armed)
         if self.rule_log is not None:
             self.rule_monitors[j] = (list(self.seq.res), list(self.seq.mse), main, self.seq.res_count,
                                      self.seq.mse_count)
@@ -1426,7 +1448,7 @@ class SegmentEngine:
         for capture in self.captures:
             if capture.act < cycle <= capture.last_decide:
                 updating[capture.pair] = False
-        signs = direction.tolist()
+        signs = direction
         for name, victims, aggressors, sources in (("echo", ECHO_VICTIM, ECHO_AGGRESSOR, source),
                                                    ("next", PATH_VICTIM_LIST, PATH_AGGRESSOR, source[PATH_VICTIM])):
             # multiplier and right shift of each victim pair's step, None for a pair that makes no update

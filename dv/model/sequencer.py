@@ -2,7 +2,7 @@
 
 import math
 
-from .params import PAIRS, sec
+from .params import DEFS, PAIRS, sec
 
 IDLE = sec("ST_IDLE")
 INIT = sec("ST_INIT")
@@ -26,6 +26,8 @@ CLASSES = ("echo", "next", "fext", "ffe", "dfe")
 CLASS_INDEX = {name: c for c, name in enumerate(CLASSES)}
 
 MSE_MAX = (1 << sec("MSE_W")) - 1
+REG_CTRL = sec("REG_CTRL")
+CTRL_BITS = {name[9:]: value for name, value in DEFS.items() if name.startswith("SEC_CTRL_")}
 UNLOCKED_MAX = (1 << 20) - 1
 SNR_MAX = (1 << sec("SNR_W")) - 1
 SNR_BASE = sec("SNR_BASE")
@@ -72,7 +74,7 @@ class Controls:
         return (self.words.get(address, 0) >> lsb) & ((1 << width) - 1)
 
     def ctrl(self, name):
-        return (self.words[sec("REG_CTRL")] >> sec("CTRL_" + name)) & 1
+        return (self.words[REG_CTRL] >> CTRL_BITS[name]) & 1
 
     def length(self, register):
         return self.field(sec(register), 0, 20)
