@@ -494,7 +494,7 @@ class SegmentEngine:
         tracing = watch is not None and watch.first <= cycle <= watch.last
         before = self._watched() if tracing else None
         # main tap as it stands in this cycle, for the drift of the held first precursor
-        main_tap = self.live.values["ffe"][self.pre] >> GUARD
+        main_tap = self.live.values["ffe"][self.pre] >> GUARD if self.controls.field(REG_FFE_HOLD, 29, 1) else None
 
         def note(cause):
             nonlocal before

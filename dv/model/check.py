@@ -308,12 +308,11 @@ class Run:
         """Undefined decision ranges caused by beats off the cadence."""
         segment = self.schedule.segments[number]
         state = self.states[number]
-        beats = segment.beats
-        config_cycles = [c for c, _ in state.config]
+        beats = segment.beats.tolist()
+        rates = self._rates(state, segment.beats)
         ranges = []
         for i in range(1, len(beats)):
-            rate = state.config[np.searchsorted(config_cycles, beats[i], side="right") - 1][1][6]
-            if beats[i] - beats[i - 1] != 1 + rate:
+            if beats[i] - beats[i - 1] != 1 + rates[i]:
                 ranges.append(i)
         for cycle, (sv, _, tv, _) in self.inputs.items():
             if segment.start <= cycle < segment.stop and sv != tv:
@@ -321,6 +320,13 @@ class Run:
         pre = self.build.ffe_pre
         return [(i - pre - LAT_CYCLES - 1, i + self.build.flush, i - LAT_CYCLES - 1, i + self.build.flush + pre)
                 for i in ranges]
+
+    @staticmethod
+    def _rates(state, cycles):
+        """CTRL.RATE of the datapath settings in force at each cycle."""
+        config_cycles = [c for c, _ in state.config]
+        which = np.searchsorted(config_cycles, cycles, side="right") - 1
+        return [state.config[i][1][6] for i in which.tolist()]
 
     def _per_beat(self, number, cycles):
         state = self.states[number]
@@ -333,12 +339,13 @@ class Run:
         build = self.build
         state = self.states[number]
         count = len(segment.beats)
-        x = np.zeros((count, PAIRS), dtype=np.int64)
-        txsym = np.zeros((count, PAIRS), dtype=np.int64)
-        for i, cycle in enumerate(segment.beats):
-            _, sample, _, symbols = self.inputs[int(cycle)]
-            x[i] = unpack(sample, SAMPLE_W, PAIRS)
-            txsym[i] = unpack(symbols, SYM_IDX_W, PAIRS, signed=False)
+        samples, symbols = [], []
+        for cycle in segment.beats.tolist():
+            _, sample, _, symbol = self.inputs[cycle]
+            samples.append(unpack(sample, SAMPLE_W, PAIRS))
+            symbols.append(unpack(symbol, SYM_IDX_W, PAIRS, signed=False))
+        x = np.array(samples, dtype=np.int64).reshape(count, PAIRS)
+        txsym = np.array(symbols, dtype=np.int64).reshape(count, PAIRS)
         rows = self._per_beat(number, segment.beats)
 
         def column(position, shape):
@@ -350,16 +357,21 @@ class Run:
         for first, last, residual_first, residual_last in state.undefined + self._cadence(number):
             undefined[max(first, 0):max(last, 0)] = True
             residual_bad[max(residual_first, 0):max(residual_last, 0)] = True
-        design_index = np.zeros((decisions, PAIRS), dtype=np.int64)
-        design_soft = np.zeros((decisions, PAIRS), dtype=np.int64)
-        present = np.zeros(decisions, dtype=bool)
-        for n, cycle in enumerate(segment.beats[build.ffe_pre:] + LAT_CYCLES):
-            seen = self.trace.decisions.get(int(cycle))
+        design_index = [[0] * PAIRS for _ in range(decisions)]
+        design_soft = [[0] * PAIRS for _ in range(decisions)]
+        present = [False] * decisions
+        half = 1 << (SOFT_W - 1)
+        for n, cycle in enumerate((segment.beats[build.ffe_pre:] + LAT_CYCLES).tolist()):
+            seen = self.trace.decisions.get(cycle)
             if seen is not None and cycle < segment.stop:
                 pairs = unpack(seen, DEC_W, PAIRS, signed=False)
                 design_index[n] = [pair >> SOFT_W & 0xF for pair in pairs]
-                design_soft[n] = [int(sign_extend(pair & 0xFFFF, SOFT_W)) for pair in pairs]
+                # sign_extend(pair & 0xFFFF, SOFT_W) on plain ints
+                design_soft[n] = [(((pair & 0xFFFF) + half) & ((1 << SOFT_W) - 1)) - half for pair in pairs]
                 present[n] = True
+        design_index = np.array(design_index, dtype=np.int64).reshape(decisions, PAIRS)
+        design_soft = np.array(design_soft, dtype=np.int64).reshape(decisions, PAIRS)
+        present = np.array(present, dtype=bool)
         return SegmentData(
             number=number, start=segment.start, stop=stop, beats=segment.beats, x=x, txsym=txsym,
             offset=column(0, (count, PAIRS)), gain=column(1, (count, PAIRS)), bulk=column(2, (count, PAIRS)),
@@ -409,13 +421,14 @@ class Run:
                 self.samples.setdefault(key, set()).update(values)
             self._open_events(number, segment, engine)
 
-            cycles = segment.decision_cycles(build.ffe_pre, self.trace.end)
+            cycles = segment.decision_cycles(build.ffe_pre, self.trace.end).tolist()
+            undefined, known = data.undefined.tolist(), engine.known.tolist()
+            index, soft, y, z = engine.index.tolist(), engine.soft.tolist(), engine.y.tolist(), engine.z.tolist()
             for n, cycle in enumerate(cycles):
-                checked = (n >= self.flush_from and not data.undefined[n]
-                           and bool(engine.known[n]))
-                word = decision_word(engine.index[n], engine.soft[n])
-                detail = dict(segment=number, decision=n, y=engine.y[n].tolist(), z=engine.z[n].tolist())
-                decisions[int(cycle)] = (word, checked, detail)
+                checked = n >= self.flush_from and not undefined[n] and known[n]
+                word = decision_word(index[n], soft[n])
+                detail = dict(segment=number, decision=n, y=y[n], z=z[n])
+                decisions[cycle] = (word, checked, detail)
                 self.summary["decisions"] += 1
                 self.summary["checked"] += checked
             for cycle in segment.lead_cycles(build.ffe_pre, self.trace.end):
@@ -442,11 +455,10 @@ class Run:
             self.loop_open = 1 << sec("IRQ_LOCK_LOST") | 1 << sec("IRQ_OVF_TIMING")
             self.open_events |= self.loop_open
         state = self.states[number]
-        config_cycles = [c for c, _ in state.config]
-        beats = segment.beats
+        beats = segment.beats.tolist()
+        rates = self._rates(state, segment.beats)
         for i in range(1, len(beats)):
-            rate = state.config[np.searchsorted(config_cycles, beats[i], side="right") - 1][1][6]
-            if rate and beats[i] - beats[i - 1] == 1:
+            if rates[i] and beats[i] - beats[i - 1] == 1:
                 self.open_events |= 1 << sec("IRQ_CADENCE")
         for cycle, (sv, _, tv, _) in self.inputs.items():
             if segment.start <= cycle < segment.stop and sv != tv:
@@ -455,9 +467,8 @@ class Run:
     def _txdac(self, number, segment, state, cycles, engine):
         build = self.build
         count = len(segment.tx_beats)
-        txsym = np.zeros((count, PAIRS), dtype=np.int64)
-        for i, cycle in enumerate(segment.tx_beats):
-            txsym[i] = unpack(self.inputs[int(cycle)][3], SYM_IDX_W, PAIRS, signed=False)
+        txsym = np.array([unpack(self.inputs[cycle][3], SYM_IDX_W, PAIRS, signed=False)
+                          for cycle in segment.tx_beats.tolist()], dtype=np.int64).reshape(count, PAIRS)
         rows = self._per_beat(number, segment.tx_beats) if count else []
         quiet = self._quiet_from_trace(state, segment.tx_beats, np.array([r[4] for r in rows], dtype=bool))
         timeline = engine.timeline
@@ -480,8 +491,9 @@ class Run:
             values = levels << sec("TXDAC_FRAC")
             known = np.ones(count, dtype=bool)
         expected = {}
-        for m, cycle in enumerate(cycles):
-            expected[int(cycle)] = (txdac_word(values[m]), bool(known[m]), dict(segment=number, beat=m))
+        pair_values, known = values.tolist(), known.tolist()
+        for m, cycle in enumerate(cycles.tolist()):
+            expected[cycle] = (txdac_word(pair_values[m]), known[m], dict(segment=number, beat=m))
             self.summary["txdac"] += 1
             self.summary["txdac_checked"] += bool(known[m])
         return expected

@@ -23,6 +23,8 @@ SLICE_FRAC = sec("SLICE_FRAC")
 THP_W = sec("THP_W")
 THP_FRAC = sec("THP_FRAC")
 TXDAC_FRAC = sec("TXDAC_FRAC")
+TXDAC_W = sec("TXDAC_W")
+DEC_W = sec("DEC_W")
 FB_COEF_FRAC = sec("FB_COEF_FRAC")
 ALIGN_OFFSET = sec("ALIGN_OFFSET")
 FEXT_FIRST_LAG = sec("FEXT_FIRST_LAG")
@@ -175,14 +177,14 @@ def precode(level_value, thp_taps, history):
 
 def txdac_word(values):
     """Line-driver words of the four pairs (Q5.5) packed for m_txdac_data."""
-    return sum((int(v) & ((1 << sec("TXDAC_W")) - 1)) << (sec("TXDAC_W") * p) for p, v in enumerate(values))
+    return sum((int(v) & ((1 << TXDAC_W) - 1)) << (TXDAC_W * p) for p, v in enumerate(values))
 
 
 def decision_word(indices, softs):
     word = 0
     for p in range(PAIRS):
         pair = (int(indices[p]) << SOFT_W) | (int(softs[p]) & ((1 << SOFT_W) - 1))
-        word |= pair << (sec("DEC_W") * p)
+        word |= pair << (DEC_W * p)
     return word
 
 
