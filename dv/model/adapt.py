@@ -6,7 +6,7 @@ import numpy as np
 
 from . import dither, steprule
 from .coef import FILTER_BY_NAME, decode
-from .fixed import clip, sign_extend, unpack, wrap
+from .fixed import clip, sign_extend, unpack, wrap, wrap_int
 from .params import AGGRESSORS, DEFS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
 from .sec_model import Ingress, clipped, residual_one, slice_modulo_one, slice_one
@@ -29,6 +29,9 @@ CHAIN_LAG = sec("FEXT_CHAIN_LAG")
 REBUILT_LAG = sec("FEXT_REBUILT_LAG")
 THP_FRAC = sec("THP_FRAC")
 OPERAND_HALF = 1 << (THP_FRAC - 1)
+FB_COEF_FRAC = sec("FB_COEF_FRAC")
+THP_W = sec("THP_W")
+PRECODE_UP = FB_COEF_FRAC + THP_FRAC
 TABLE_TAPS = sec("DFE_TABLE_TAPS")
 ERRQ_W = sec("ERRQ_W")
 ERRQ_SHIFT = sec("ERRQ_SHIFT")
@@ -652,10 +655,11 @@ class SegmentEngine:
                 if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre] or self._gain_gear():
                     z = None
                     open_eye = False
-        # Q: MSE_p as shown in this cycle below LOCK_MSE on every pair selected now
+        # Q: MSE_p as shown in this cycle below LOCK_MSE on every pair selected now; the loop reads it
+        # only while it runs
         selected = controls.field(REG_TIMING_CFG, 0, 4)
         threshold = controls.field(REG_LOCK_MSE, 0, 24)
-        quiet = all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
+        quiet = running and all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
         attempt = running and self.seq.state == EQUALIZE
         self.retry_want = self.timing.retry_wanted(attempt, controls.field(REG_ACQ_TRY, 0, ACQ_LIMIT_W))
         self.retry_saved = self.timing.accumulator, self.timing.move
@@ -1004,8 +1008,9 @@ class SegmentEngine:
             return
         if taps is not None and self.symbol_ok[row - THP_TAPS:row].all():
             past = self.symbols[row - THP_TAPS:row][::-1]
-            total = (self.levels[row] << (sec("FB_COEF_FRAC") + sec("THP_FRAC"))) - (taps * past.T).sum(axis=1)
-            self.symbols[row] = wrap(total >> sec("FB_COEF_FRAC"), sec("THP_W"))
+            feedback = (taps * past.T).sum(axis=1).tolist()
+            self.symbols[row] = [wrap_int(((level << PRECODE_UP) - value) >> FB_COEF_FRAC, THP_W)
+                                 for level, value in zip(self.levels[row].tolist(), feedback)]
             return
         # a beat with unknown taps or history is taken from m_txdac
         word = self.run.trace.txdac.get(cycle + TXDAC_LAT)
@@ -1215,7 +1220,8 @@ class SegmentEngine:
             return
         first = pad + d + TABLE_TAPS + 1
         span = taps.shape[0] - TABLE_TAPS
-        self.training_tail[first:first + span] += taps[TABLE_TAPS:] * training_level(self.hat[pad + d])
+        levels = [TFB_LEVEL if value >= 0 else -TFB_LEVEL for value in self.hat[pad + d].tolist()]
+        self.training_tail[first:first + span] += taps[TABLE_TAPS:] * np.array(levels, dtype=np.int64)
         if not (known and self.hat_ok[pad + d]):
             self.training_bad[first:first + span] = True
 
@@ -1465,23 +1471,25 @@ class SegmentEngine:
 
             # per column: multiplier, dither addend, shift and sign; a column that drops bits uses its word
             first = dither.BASE[name]
-            columns = [[], [], [], []]
+            rho = self.rho
+            columns = []
             for c, p in enumerate(victims):
-                if terms[p] is None:
-                    multiplier, addend, drop, sign_used = 0, 0, 0, 0
+                term = terms[p]
+                if term is None:
+                    columns.append((0, 0, 0, 0))
+                    continue
+                multiplier, drop = term
+                if drop:
+                    word = rho[first + c]
+                    rho[first + c] = dither.advance_word(word)
+                    columns.append((multiplier, word & ((1 << drop) - 1), drop, signs[p]))
                 else:
-                    (multiplier, drop), addend, sign_used = terms[p], 0, signs[p]
-                    if drop:
-                        word = self.rho[first + c]
-                        addend = word & ((1 << drop) - 1)
-                        self.rho[first + c] = dither.advance_word(word)
-                for column, value in zip(columns, (multiplier, addend, drop, sign_used)):
-                    column.append(value)
+                    columns.append((multiplier, 0, 0, signs[p]))
             taps = self.group_taps[name][group]
             if not len(taps):
                 continue
             rows = sources[None, :] - taps
-            multiplier, addend, drop, sign_used = np.array(columns, dtype=np.int64)
+            multiplier, addend, drop, sign_used = np.array(columns, dtype=np.int64).T
             delta = ((self.symbols[rows, aggressors] * multiplier + addend) >> drop) * sign_used
             self._update(cycle + GROUP_LAND, name, slice(group, None, GROUPS), delta,
                          ok and bool(self.symbol_ok[rows].all()))

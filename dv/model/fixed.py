@@ -30,6 +30,12 @@ def wrap(value, width):
     return ((as_int(value) + half) & ((1 << width) - 1)) - half
 
 
+def wrap_int(value, width):
+    """wrap() for one plain int."""
+    half = 1 << (width - 1)
+    return ((value + half) & ((1 << width) - 1)) - half
+
+
 def sign_extend(value, width):
     return wrap(value, width)
 
