@@ -237,6 +237,7 @@ class SegmentEngine:
         # taps of each update group, as a column
         self.group_taps = {name: [np.arange(group, taps[name], GROUPS)[:, None] for group in range(GROUPS)]
                            for name in ("echo", "next")}
+        self.fext_lags = [np.arange(group, taps["fext"], GROUPS) + 2 for group in range(GROUPS)]
         self.pad = pad = max(taps["echo"], taps["next"]) + 2 * (1 << sec("ALIGN_W")) + 2 * taps["ffe"] + 64
         total = count + pad + max(taps.values()) + 64
         self.levels = np.zeros((total, PAIRS), dtype=np.int64)
@@ -245,6 +246,7 @@ class SegmentEngine:
         self.symbol_ok = np.ones(total, dtype=bool)
         self.step_p = STEP_P_THP if build.thp else STEP_P
         self.quiet = np.zeros(count, dtype=bool)
+        self.tx_levels = 2 * data.txsym - 15
         self.residual = np.zeros((total, PAIRS), dtype=np.int64)
         self.residual_ok = np.zeros(total, dtype=bool)
         self.ffe_step = np.zeros((total, PAIRS), dtype=np.int64)
@@ -971,7 +973,7 @@ class SegmentEngine:
         quiet = bool(self.data.ctrl_quiet[m]) or self.seq.state == QUIET
         self.quiet[m] = quiet
         if not quiet:
-            self.levels[pad + m] = 2 * self.data.txsym[m] - 15
+            self.levels[pad + m] = self.tx_levels[m]
         if self.build.thp:
             self._precode(m, cycle, quiet)
 
@@ -1307,12 +1309,13 @@ class SegmentEngine:
         shift = self.shift("fext")
         if shift != STEP_STOP:
             group = m % GROUPS
-            lags = np.arange(group, self.taps["fext"], GROUPS) + 2
+            lags = self.fext_lags[group]
             rho = self._dither("fext", PATHS, shift)
             self.fext_log.append((m, shift))
             if len(lags):
-                regressors = self.hat[pad + m - lags][:, PATH_AGGRESSOR]
-                ok = error_ok and bool(self.hat_ok[pad + m - lags].all())
+                rows = pad + m - lags
+                regressors = self.hat[rows[:, None], PATH_AGGRESSOR]
+                ok = error_ok and bool(self.hat_ok[rows].all())
                 delta = direction[PATH_VICTIM] * dither.step(regressors, shift, STEP_P["fext"], rho)
                 if self.build.thp:
                     # lags from REBUILT_LAG on step with the operand o, one operand LSB on one live LSB
