@@ -315,6 +315,7 @@ class SegmentEngine:
         # MSE_p as shown in the reset cycle and each cycle since, for SNR_p two cycles behind
         self.mse_shown = [None, [0] * PAIRS]
         self.cache = {}
+        self.known_all = {}
         self.init_at = None
         self.timeline = []
         self.gears = []
@@ -398,10 +399,10 @@ class SegmentEngine:
         if swap is None or name not in swap["new"]:
             cached = self.cache.get(name)
             if cached is None:
-                cached = (self.live.values[name] >> GUARD, bool(self.live.known[name].all()))
+                cached = (self.live.values[name] >> GUARD, self._all_known(name))
                 self.cache[name] = cached
             return cached
-        old = (self.live.values[name] >> GUARD, bool(self.live.known[name].all()))
+        old = (self.live.values[name] >> GUARD, self._all_known(name))
         new = swap["new"][name]
         cut = swap["switch"] - (uniform if uniform is not None else base)
         if uniform is not None:
@@ -428,8 +429,17 @@ class SegmentEngine:
     def _land(self, cycle, priority, action):
         self.landings.setdefault(cycle, []).append((priority, action))
 
-    def _changed(self, name):
+    def _all_known(self, name):
+        known = self.known_all.get(name)
+        if known is None:
+            known = self.known_all[name] = bool(self.live.known[name].all())
+        return known
+
+    def _changed(self, name, known=True):
+        """The live words of a class changed, and with known their known flags as well."""
         self.cache.pop(name, None)
+        if known:
+            self.known_all.pop(name, None)
 
     def _overflow(self, name, cycle):
         bit = OVERFLOW_BIT[name]
@@ -1334,7 +1344,7 @@ class SegmentEngine:
     def _ffe_live_for_quant(self, cycle):
         swap = self.swap
         values = self.live.values["ffe"]
-        known = bool(self.live.known["ffe"].all())
+        known = self._all_known("ffe")
         if swap is None or "ffe" not in swap["new"]:
             return values, known
         # tap k has exchanged once it formed its product for output M
@@ -1508,7 +1518,7 @@ class SegmentEngine:
                 self.live.known[name][rows] = False
             if overflow:
                 self._overflow(name, landing)
-            self._changed(name)
+            self._changed(name, known=not ok)
         apply.names = (name,)
         apply.label = f"{name} update decided in cycle {landing - (1 if name in ('ffe', 'dfe', 'tfb') else GROUP_LAND)}"
         self._land(landing, UPDATE, apply)
