@@ -1040,7 +1040,7 @@ class SegmentEngine:
         shift = self.shift("ffe")
         if shift != STEP_STOP:
             rho = self._dither("ffe", PAIRS, shift)
-            self.ffe_step[pad + j] = dither.step(self.residual[pad + j], shift, STEP_P["ffe"], rho)
+            self.ffe_step[pad + j] = dither.step_values(self.residual[pad + j].tolist(), shift, STEP_P["ffe"], rho)
             self.ffe_step_ok[pad + j] = self.residual_ok[pad + j]
 
     def _ffe(self, i, cycle):

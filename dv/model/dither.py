@@ -59,3 +59,12 @@ def step(x, shift, p_bits, rho):
         return x << (p_bits - shift)
     drop = shift - p_bits
     return (x + (np.asarray(rho, dtype=np.int64) & ((1 << drop) - 1))) >> drop
+
+
+def step_values(values, shift, p_bits, rho):
+    """step() of one plain int per updater, each with its own word."""
+    if shift <= p_bits:
+        return [value << (p_bits - shift) for value in values]
+    drop = shift - p_bits
+    mask = (1 << drop) - 1
+    return [(value + (word & mask)) >> drop for value, word in zip(values, rho)]
