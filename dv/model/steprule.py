@@ -89,21 +89,3 @@ def step(x, shifts, p_bits, rho):
 def dithered(shifts, p_bits):
     """Columns whose step uses and advances the dither word."""
     return (np.asarray(shifts) >> 2) + MANTISSA_BITS > p_bits
-
-
-def column_terms(shifts, p_bits, rho):
-    """Per-column multiplier, dither addend and right shift such that the step of
-    regressor x in column c is (x * multiplier[c] + addend[c]) >> drop[c], as in step()."""
-    multipliers, addends, drops = [], [], []
-    for shift, word in zip(shifts, rho):
-        whole = (shift >> 2) + MANTISSA_BITS
-        if whole <= p_bits:
-            multipliers.append(MANTISSA[shift & 3] << (p_bits - whole))
-            addends.append(0)
-            drops.append(0)
-        else:
-            drop = whole - p_bits
-            multipliers.append(MANTISSA[shift & 3])
-            addends.append(word & ((1 << drop) - 1))
-            drops.append(drop)
-    return multipliers, addends, drops
