@@ -6,14 +6,15 @@ import numpy as np
 
 from . import dither, steprule
 from .coef import FILTER_BY_NAME, decode
-from .fixed import clip, sign_extend, unpack, wrap
-from .params import AGGRESSORS, PAIRS, PATHS, sec
+from .fixed import clip, sign_extend, unpack, wrap, wrap_int
+from .params import AGGRESSORS, DEFS, PAIRS, PATHS, sec
 from .schedule import NEVER, REGISTER_SLACK
-from .sec_model import Ingress, clipped, residual, residual_thp, slice_modulo, slice_value
+from .sec_model import Ingress, clipped, residual_one, slice_modulo_one, slice_one
 from .timing import eye_open, TimingLoop, detector
 from .regs import GAIN_GEARS_LSB, REG_FFE_INIT, REG_FILT_CFG, SLVERR
 from .sequencer import (ADAPTING, CLASS_INDEX, EQUALIZE, EXCHANGE, IDLE, INIT, LOOP_STATES, MSE_STATES,
-                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer, mse_code)
+                        PAM2_STATES, QUIET, STEP_ROW, STEP_STOP, CANCEL, TRACK, Controls, Sequencer, mse_code,
+                        step_address)
 
 GUARD = sec("GUARD_W")
 LIVE_W = sec("LIVE_W")
@@ -27,10 +28,20 @@ ALIGN_OFFSET = sec("ALIGN_OFFSET")
 CHAIN_LAG = sec("FEXT_CHAIN_LAG")
 REBUILT_LAG = sec("FEXT_REBUILT_LAG")
 THP_FRAC = sec("THP_FRAC")
+OPERAND_HALF = 1 << (THP_FRAC - 1)
+FB_COEF_FRAC = sec("FB_COEF_FRAC")
+THP_W = sec("THP_W")
+PRECODE_UP = FB_COEF_FRAC + THP_FRAC
 TABLE_TAPS = sec("DFE_TABLE_TAPS")
 ERRQ_W = sec("ERRQ_W")
 ERRQ_SHIFT = sec("ERRQ_SHIFT")
+ERRQ_MIN, ERRQ_MAX = -(1 << (ERRQ_W - 1)), (1 << (ERRQ_W - 1)) - 1
+ERR_MIN, ERR_MAX = -(1 << (sec("ERR_W") - 1)), (1 << (sec("ERR_W") - 1)) - 1
+SOFT_FRAC = sec("SOFT_FRAC")
 FFEQ_MAX = (1 << (sec("FFEQ_W") - 1)) - 1
+FFE_SHIFT = sec("FFE_SHIFT")
+FFE_HALF = 1 << (FFE_SHIFT - 1)
+FFE_OUT_MIN, FFE_OUT_MAX = -(1 << (sec("FFE_OUT_W") - 1)), (1 << (sec("FFE_OUT_W") - 1)) - 1
 # a build with fewer FFE taps keeps the canceller cycles of the full size
 CANCEL_LEAD = sec("EF_LEAD") + sec("FFE_PRE")
 FB_DECIDE = sec("FB_DECIDE")
@@ -48,6 +59,8 @@ TIMING_UPDATE = sec("TIMING_UPDATE")
 GAIN_GEARS_ADDRESS = sec("REG_GEAR_LEN_1")
 GAIN_GEARS_W = sec("GEAR_W")
 RULE_READ = sec("RULE_READ")
+# a step table entry
+STEP_MASK = (1 << 5) - 1
 STEP_P = {"echo": sec("STEP_P_CANCEL"), "next": sec("STEP_P_CANCEL"), "fext": sec("STEP_P_FB"),
           "dfe": sec("STEP_P_FB"), "tfb": sec("STEP_P_FB"), "ffe": sec("STEP_P_FFE")}
 # FEXT lags from REBUILT_LAG on take the operand o (Q7.5) in the THP build
@@ -66,6 +79,10 @@ TFB_LEVEL = 9
 # path 3p + s: victim p and aggressor q
 PATH_VICTIM = np.repeat(np.arange(PAIRS), 3)
 PATH_AGGRESSOR = np.array([q for p in range(PAIRS) for q in AGGRESSORS[p]])
+PATH_VICTIM_LIST = PATH_VICTIM.tolist()
+PATH_AGGRESSOR_LIST = PATH_AGGRESSOR.tolist()
+ECHO_VICTIM = list(range(PAIRS))
+ECHO_AGGRESSOR = np.arange(PAIRS)
 
 # Landings of one cycle apply in this order, so that a hold overrides an
 # update. The INIT writes follow both.
@@ -73,13 +90,24 @@ UPDATE, HOLD = 0, 2
 # a hold that keeps the live value reads it before any landing of its cycle
 KEEP_READ = -1
 REG_ACQ_TRY = sec("REG_ACQ_TRY")
+IRQ_BITS = {name[8:]: value for name, value in DEFS.items() if name.startswith("SEC_IRQ_")}
+REG_FFE_HOLD = sec("REG_FFE_HOLD")
+REG_CLIP_CFG = sec("REG_CLIP_CFG")
+REG_MSE_CFG = sec("REG_MSE_CFG")
+REG_LINK = sec("REG_LINK")
+REG_TIMING_CFG = sec("REG_TIMING_CFG")
+REG_LOCK_MSE = sec("REG_LOCK_MSE")
+REG_PHASE_CFG = sec("REG_PHASE_CFG")
+REG_LOCK_CFG = sec("REG_LOCK_CFG")
+PHASE_W = sec("PHASE_W")
 ACQ_LIMIT_W = sec("ACQ_LIMIT_W")
 RETRY_NAMES = {"ffe", "dfe", "tfb"}
 
 
 def saturate_live(values):
-    result = clip(values, LIVE_MIN, LIVE_MAX)
-    return result, bool((result != values).any())
+    if values.size and (values.max() > LIVE_MAX or values.min() < LIVE_MIN):
+        return clip(values, LIVE_MIN, LIVE_MAX), True
+    return values, False
 
 
 def quantize_ffe(taps, shift):
@@ -206,6 +234,10 @@ class SegmentEngine:
         taps = {name: FILTER_BY_NAME[name].taps(build) for name in RECEIVE_NAMES}
         taps["tfb"] = FILTER_BY_NAME["tfb"].taps(build)
         self.taps = taps
+        # taps of each update group, as a column
+        self.group_taps = {name: [np.arange(group, taps[name], GROUPS)[:, None] for group in range(GROUPS)]
+                           for name in ("echo", "next")}
+        self.fext_lags = [np.arange(group, taps["fext"], GROUPS) + 2 for group in range(GROUPS)]
         self.pad = pad = max(taps["echo"], taps["next"]) + 2 * (1 << sec("ALIGN_W")) + 2 * taps["ffe"] + 64
         total = count + pad + max(taps.values()) + 64
         self.levels = np.zeros((total, PAIRS), dtype=np.int64)
@@ -214,6 +246,7 @@ class SegmentEngine:
         self.symbol_ok = np.ones(total, dtype=bool)
         self.step_p = STEP_P_THP if build.thp else STEP_P
         self.quiet = np.zeros(count, dtype=bool)
+        self.tx_levels = 2 * data.txsym - 15
         self.residual = np.zeros((total, PAIRS), dtype=np.int64)
         self.residual_ok = np.zeros(total, dtype=bool)
         self.ffe_step = np.zeros((total, PAIRS), dtype=np.int64)
@@ -260,7 +293,7 @@ class SegmentEngine:
 
         # adapter and control state
         self.landings = {}
-        self.rho = dither.seeds()
+        self.rho = dither.seeds().tolist()
         # canceller step rule: W_p, and S_p, W_p and the offsets as read for sample j
         self.weight = [0] * PAIRS
         self.rule_read = {}
@@ -278,10 +311,11 @@ class SegmentEngine:
         self.rate_writes = {}
         self.effective = {}
         self.controls = Controls(dict(self.regs.words))
-        self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        self.leak_before = self.controls.field(REG_MSE_CFG, 0, 4)
         # MSE_p as shown in the reset cycle and each cycle since, for SNR_p two cycles behind
         self.mse_shown = [None, [0] * PAIRS]
         self.cache = {}
+        self.known_all = {}
         self.init_at = None
         self.timeline = []
         self.gears = []
@@ -309,7 +343,7 @@ class SegmentEngine:
         self.settled_changes = [(self.start, False)]
         self.timing_pairs = {}
         self.timing_known = True
-        self.kp_before = self.controls.field(sec("REG_TIMING_CFG"), 8, 5)
+        self.kp_before = self.controls.field(REG_TIMING_CFG, 8, 5)
         self.phases = [(self.start, 0)]
 
         self.handlers = [
@@ -340,7 +374,9 @@ class SegmentEngine:
         row = STEP_ROW.get(state)
         if row is None:
             return STEP_STOP
-        return self.controls.step(CLASS_INDEX[name], row, self.seq.gear)
+        gear = self.seq.gear
+        word = self.controls.words.get(step_address(CLASS_INDEX[name], row, gear >> 2), 0)
+        return word >> (8 * (gear & 3)) & STEP_MASK
 
     def pending(self, cycle):
         swap = self.swap
@@ -363,10 +399,10 @@ class SegmentEngine:
         if swap is None or name not in swap["new"]:
             cached = self.cache.get(name)
             if cached is None:
-                cached = (self.live.values[name] >> GUARD, bool(self.live.known[name].all()))
+                cached = (self.live.values[name] >> GUARD, self._all_known(name))
                 self.cache[name] = cached
             return cached
-        old = (self.live.values[name] >> GUARD, bool(self.live.known[name].all()))
+        old = (self.live.values[name] >> GUARD, self._all_known(name))
         new = swap["new"][name]
         cut = swap["switch"] - (uniform if uniform is not None else base)
         if uniform is not None:
@@ -383,18 +419,27 @@ class SegmentEngine:
         A word is used only when the shift drops bits; mask picks the updaters
         that make their update."""
         first = dither.BASE[name]
-        words = self.rho[first:first + count].copy()
+        words = self.rho[first:first + count]
         if shift > self.step_p[name]:
-            used = slice(first, first + count)
-            advanced = dither.advance(words)
-            self.rho[used] = advanced if mask is None else np.where(mask, advanced, words)
+            for k, word in enumerate(words):
+                if mask is None or mask[k]:
+                    self.rho[first + k] = dither.advance_word(word)
         return words
 
     def _land(self, cycle, priority, action):
         self.landings.setdefault(cycle, []).append((priority, action))
 
-    def _changed(self, name):
+    def _all_known(self, name):
+        known = self.known_all.get(name)
+        if known is None:
+            known = self.known_all[name] = bool(self.live.known[name].all())
+        return known
+
+    def _changed(self, name, known=True):
+        """The live words of a class changed, and with known their known flags as well."""
         self.cache.pop(name, None)
+        if known:
+            self.known_all.pop(name, None)
 
     def _overflow(self, name, cycle):
         bit = OVERFLOW_BIT[name]
@@ -409,6 +454,10 @@ class SegmentEngine:
         seq = self.seq
         last_state = None
         last_gear = None
+        handlers = self.handlers
+        beat_at = self.beat_at
+        start = self.start
+        span = len(beat_at)
         for cycle in range(self.start, self.stop + 1):
             self.filt_shift_before = self.controls.field(REG_FILT_CFG, 0, 4)
             rate_changed = self._apply_effective(cycle)
@@ -438,10 +487,12 @@ class SegmentEngine:
                 else:
                     self._write(write[0], write, judged=True)
 
-            for offset, handler in self.handlers:
-                index = self.beat(cycle - offset)
-                if index >= 0:
-                    handler(index, cycle)
+            for offset, handler in handlers:
+                position = cycle - offset - start
+                if 0 <= position < span:
+                    index = beat_at[position]
+                    if index >= 0:
+                        handler(index, cycle)
 
             self._end_of_cycle(cycle, rate_changed)
         self._close()
@@ -458,7 +509,7 @@ class SegmentEngine:
         tracing = watch is not None and watch.first <= cycle <= watch.last
         before = self._watched() if tracing else None
         # main tap as it stands in this cycle, for the drift of the held first precursor
-        main_tap = self.live.values["ffe"][self.pre] >> GUARD
+        main_tap = self.live.values["ffe"][self.pre] >> GUARD if self.controls.field(REG_FFE_HOLD, 29, 1) else None
 
         def note(cause):
             nonlocal before
@@ -483,14 +534,14 @@ class SegmentEngine:
             self._clear_receive()
             self.retry_clear_at = None
             note(f"equalizer clear of the retry in cycle {cycle - 1}")
-        source = self.controls.field(sec("REG_FFE_HOLD"), 30, 1)
+        source = self.controls.field(REG_FFE_HOLD, 30, 1)
         if seq.state in LOOP_STATES and not self.controls.ctrl("MASTER") and \
-                self.controls.field(sec("REG_FFE_HOLD"), 31, 1) and (not source or self.loop_settled):
+                self.controls.field(REG_FFE_HOLD, 31, 1) and (not source or self.loop_settled):
             if source:
                 kept = {}
                 drift = None
-                if self.controls.field(sec("REG_FFE_HOLD"), 29, 1) and self.timing.lock:
-                    ratio = sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 18, HOLD_RATIO_W), HOLD_RATIO_W)
+                if self.controls.field(REG_FFE_HOLD, 29, 1) and self.timing.lock:
+                    ratio = sign_extend(self.controls.field(REG_FFE_HOLD, 18, HOLD_RATIO_W), HOLD_RATIO_W)
                     drift = (cycle + 1, main_tap * int(ratio))
                 self._land(cycle + 1, KEEP_READ, lambda: kept.update(value=self._hold_read()))
                 self._land(cycle + 1, HOLD, lambda: self._hold(kept["value"], drift))
@@ -504,7 +555,7 @@ class SegmentEngine:
         index = self.beat(cycle - ING_LAT)
         if index >= 0:
             if self.clip_any[index]:
-                self.clip_count = self.controls.field(sec("REG_CLIP_CFG"), 16, 16)
+                self.clip_count = self.controls.field(REG_CLIP_CFG, 16, 16)
             elif self.clip_count:
                 self.clip_count -= 1
 
@@ -517,14 +568,14 @@ class SegmentEngine:
         seq.count_unlocked(self.controls, index >= 0, self.timing.lock)
         self._timing_step(cycle)
         leak_shift = self.leak_before
-        self.leak_before = self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        self.leak_before = self.controls.field(REG_MSE_CFG, 0, 4)
         state = seq.state
-        seq.armed = self.precoder_armed and bool(self.controls.field(sec("REG_LINK"), 0, 1))
+        seq.armed = self.precoder_armed and bool(self.controls.field(REG_LINK, 0, 1))
         events = seq.advance(cycle, index >= 0, self.controls, halt, start, self.pending(cycle), rate_changed,
                              leak_shift)
         self._timing_finish(cycle, state)
         for name, when in events:
-            self.events.setdefault(when, []).append(sec("IRQ_" + name))
+            self.events.setdefault(when, []).append(IRQ_BITS[name])
         self._link_end_of_cycle(cycle, state)
         if seq.init_entry is not None:
             self.init_at = seq.init_entry
@@ -540,9 +591,8 @@ class SegmentEngine:
             self.precoder_armed = False
         if state == INIT:
             # a LINK write that takes effect in an INIT cycle is lost as well
-            link = sec("REG_LINK")
-            self.controls.words[link] = self.controls.words.get(link, 0) & ~1
-            self.regs.words[link] &= ~1
+            self.controls.words[REG_LINK] = self.controls.words.get(REG_LINK, 0) & ~1
+            self.regs.words[REG_LINK] &= ~1
         if self.seq.exchange_pass:
             self.precoder_armed = False
             self._armed_swap_start(cycle)
@@ -567,7 +617,7 @@ class SegmentEngine:
     # timing loop
 
     def _timing_pairs(self, b, cycle):
-        self.timing_pairs[b] = self.controls.field(sec("REG_TIMING_CFG"), 0, 4)
+        self.timing_pairs[b] = self.controls.field(REG_TIMING_CFG, 0, 4)
 
     def _decision_beat(self, b):
         """Levels, softs and detector weights w of the m_decision beat that follows sample beat b, or None.
@@ -578,21 +628,21 @@ class SegmentEngine:
             return None
         data = self.data
         if data.design_present[n]:
-            levels, softs = 2 * data.design_index[n] - 15, data.design_soft[n]
+            indices, softs = data.design_index[n], data.design_soft[n]
         elif self.known[n]:
-            levels, softs = 2 * self.index[n] - 15, self.soft[n]
+            indices, softs = self.index[n], self.soft[n]
         else:
             return None
+        levels = [2 * index - 15 for index in indices.tolist()]
         if not self.build.thp:
-            return levels.tolist(), softs.tolist(), levels.tolist()
+            return levels, softs.tolist(), levels
         if not self.hat_ok[self.pad + n]:
             return None
-        return levels.tolist(), softs.tolist(), self.hat[self.pad + n].tolist()
+        return levels, softs.tolist(), self.hat[self.pad + n].tolist()
 
     def _hold_live(self):
         """FFE_HOLD.ENABLE and SOURCE set: the first precursor hold waits for the loop to settle."""
-        hold = sec("REG_FFE_HOLD")
-        return bool(self.controls.field(hold, 31, 1) and self.controls.field(hold, 30, 1))
+        return bool(self.controls.field(REG_FFE_HOLD, 31, 1) and self.controls.field(REG_FFE_HOLD, 30, 1))
 
     def _timing_step(self, cycle):
         controls = self.controls
@@ -617,10 +667,11 @@ class SegmentEngine:
                 if self.seq.state == EQUALIZE and not self.pam2[self.pad + b - self.pre] or self._gain_gear():
                     z = None
                     open_eye = False
-        # Q: MSE_p as shown in this cycle below LOCK_MSE on every pair selected now
-        selected = controls.field(sec("REG_TIMING_CFG"), 0, 4)
-        threshold = controls.field(sec("REG_LOCK_MSE"), 0, 24)
-        quiet = all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
+        # Q: MSE_p as shown in this cycle below LOCK_MSE on every pair selected now; the loop reads it
+        # only while it runs
+        selected = controls.field(REG_TIMING_CFG, 0, 4)
+        threshold = controls.field(REG_LOCK_MSE, 0, 24)
+        quiet = running and all(mse_code(self.seq.mse[p]) < threshold for p in range(PAIRS) if selected >> p & 1)
         attempt = running and self.seq.state == EQUALIZE
         self.retry_want = self.timing.retry_wanted(attempt, controls.field(REG_ACQ_TRY, 0, ACQ_LIMIT_W))
         self.retry_saved = self.timing.accumulator, self.timing.move
@@ -628,10 +679,10 @@ class SegmentEngine:
             self.timing.retries = 0
         moved = self.seq.state in (INIT, IDLE) and (self.state_before == EQUALIZE or self.seq.lock_ended)
         lost, saturated = self.timing.end_of_cycle(
-            running, master, controls.field(sec("REG_PHASE_CFG"), 0, sec("PHASE_W")),
-            controls.field(sec("REG_LOCK_CFG"), 0, 16), z, self.kp_before, controls.field(sec("REG_TIMING_CFG"), 16, 5),
+            running, master, controls.field(REG_PHASE_CFG, 0, PHASE_W),
+            controls.field(REG_LOCK_CFG, 0, 16), z, self.kp_before, controls.field(REG_TIMING_CFG, 16, 5),
             present, open_eye, self.seq.state == EQUALIZE and self._hold_live(), quiet, moved, attempt, b >= 0)
-        self.kp_before = controls.field(sec("REG_TIMING_CFG"), 8, 5)
+        self.kp_before = controls.field(REG_TIMING_CFG, 8, 5)
         if not running and master:
             # the master code reloads the whole loop state
             self.timing_known = True
@@ -907,7 +958,7 @@ class SegmentEngine:
         if tap < 0:
             return
         if kept is None:
-            value = int(sign_extend(self.controls.field(sec("REG_FFE_HOLD"), 0, COEF_W), COEF_W)) << GUARD
+            value = int(sign_extend(self.controls.field(REG_FFE_HOLD, 0, COEF_W), COEF_W)) << GUARD
             known = True
         else:
             value, known = kept
@@ -932,13 +983,13 @@ class SegmentEngine:
         quiet = bool(self.data.ctrl_quiet[m]) or self.seq.state == QUIET
         self.quiet[m] = quiet
         if not quiet:
-            self.levels[pad + m] = 2 * self.data.txsym[m] - 15
+            self.levels[pad + m] = self.tx_levels[m]
         if self.build.thp:
             self._precode(m, cycle, quiet)
 
         # chain input for output m: a_q(m - 8 - A_p)
         source = pad + m - ALIGN_OFFSET - self.data.align[m]
-        echo_symbols = self.symbols[source, np.arange(PAIRS)]
+        echo_symbols = self.symbols[source, ECHO_AGGRESSOR]
         next_symbols = self.symbols[source[PATH_VICTIM], PATH_AGGRESSOR]
         echo, echo_known = self._taps("echo", base=m)
         nxt, next_known = self._taps("next", base=m)
@@ -947,9 +998,12 @@ class SegmentEngine:
         if not (echo_known and next_known and self.symbol_ok[source].all()):
             self.replica_bad[pad + m:pad + m + max(echo.shape[0], nxt.shape[0])] = True
 
-        replica = self.echo_sum[pad + m] + self.next_sum[pad + m].reshape(PAIRS, 3).sum(axis=1)
-        value, overflow = (residual_thp if self.build.thp else residual)(self.trimmed[m], replica)
-        self.residual[pad + m] = value
+        thp = bool(self.build.thp)
+        echo_row = self.echo_sum[pad + m].tolist()
+        next_row = self.next_sum[pad + m].tolist()
+        self.residual[pad + m] = [
+            residual_one(trimmed, echo_row[p] + next_row[3 * p] + next_row[3 * p + 1] + next_row[3 * p + 2], thp)
+            for p, trimmed in enumerate(self.trimmed[m].tolist())]
         self.residual_ok[pad + m] = not (self.replica_bad[pad + m] or self.data.residual_bad[m]
                                          or not self.trimmed_known[m])
 
@@ -966,8 +1020,9 @@ class SegmentEngine:
             return
         if taps is not None and self.symbol_ok[row - THP_TAPS:row].all():
             past = self.symbols[row - THP_TAPS:row][::-1]
-            total = (self.levels[row] << (sec("FB_COEF_FRAC") + sec("THP_FRAC"))) - (taps * past.T).sum(axis=1)
-            self.symbols[row] = wrap(total >> sec("FB_COEF_FRAC"), sec("THP_W"))
+            feedback = (taps * past.T).sum(axis=1).tolist()
+            self.symbols[row] = [wrap_int(((level << PRECODE_UP) - value) >> FB_COEF_FRAC, THP_W)
+                                 for level, value in zip(self.levels[row].tolist(), feedback)]
             return
         # a beat with unknown taps or history is taken from m_txdac
         word = self.run.trace.txdac.get(cycle + TXDAC_LAT)
@@ -985,7 +1040,7 @@ class SegmentEngine:
         shift = self.shift("ffe")
         if shift != STEP_STOP:
             rho = self._dither("ffe", PAIRS, shift)
-            self.ffe_step[pad + j] = dither.step(self.residual[pad + j], shift, STEP_P["ffe"], rho)
+            self.ffe_step[pad + j] = dither.step_values(self.residual[pad + j].tolist(), shift, STEP_P["ffe"], rho)
             self.ffe_step_ok[pad + j] = self.residual_ok[pad + j]
 
     def _ffe(self, i, cycle):
@@ -997,22 +1052,23 @@ class SegmentEngine:
             self.y_bad[first:first + taps.shape[0]] = True
         n = i - self.pre
         if n >= 0:
-            limit = 1 << (sec("FFE_OUT_W") - 1)
-            shift = sec("FFE_SHIFT")
-            self.y[n] = clip((self.ffe_sum[pad + n] + (1 << (shift - 1))) >> shift, -limit, limit - 1)
+            self.y[n] = [min(max((value + FFE_HALF) >> FFE_SHIFT, FFE_OUT_MIN), FFE_OUT_MAX)
+                         for value in self.ffe_sum[pad + n].tolist()]
 
     def _short(self, n, taps_dfe, lags_fext):
-        pad = self.pad
-        total = np.zeros(PAIRS, dtype=np.int64)
+        row = self.pad + n
+        thp = self.build.thp
+        total = [0] * PAIRS
         known = True
-        if taps_dfe and not self.build.thp:
+        if taps_dfe and not thp:
             dfe, dfe_known = self._taps("dfe", uniform=n)
             known &= dfe_known
             for k in taps_dfe:
                 if k <= dfe.shape[0]:
-                    total += dfe[k - 1] * self.hat[pad + n - k]
-                    known &= bool(self.hat_ok[pad + n - k])
-        if taps_dfe and self.build.thp:
+                    for p, (tap, value) in enumerate(zip(dfe[k - 1].tolist(), self.hat[row - k].tolist())):
+                        total[p] += tap * value
+                    known &= bool(self.hat_ok[row - k])
+        if taps_dfe and thp:
             self._training_short(n, taps_dfe)
         if lags_fext:
             fext, fext_known = self._taps("fext", uniform=n)
@@ -1020,29 +1076,35 @@ class SegmentEngine:
             for lag in lags_fext:
                 if lag - 2 >= fext.shape[0]:
                     continue
-                if self.build.thp and lag >= REBUILT_LAG:
-                    products = self._operand_products(fext[lag - 2], self.operand[pad + n - lag][PATH_AGGRESSOR])
-                    known &= bool(self.operand_ok[pad + n - lag])
+                taps = fext[lag - 2].tolist()
+                if thp and lag >= REBUILT_LAG:
+                    source = self.operand[row - lag].tolist()
+                    products = [(tap * source[q] + OPERAND_HALF) >> THP_FRAC
+                                for tap, q in zip(taps, PATH_AGGRESSOR_LIST)]
+                    known &= bool(self.operand_ok[row - lag])
                 else:
-                    products = fext[lag - 2] * self.hat[pad + n - lag][PATH_AGGRESSOR]
-                    known &= bool(self.hat_ok[pad + n - lag])
-                total += products.reshape(PAIRS, 3).sum(axis=1)
-        self.partial[pad + n] -= total
+                    source = self.hat[row - lag].tolist()
+                    products = [tap * source[q] for tap, q in zip(taps, PATH_AGGRESSOR_LIST)]
+                    known &= bool(self.hat_ok[row - lag])
+                for p in range(PAIRS):
+                    total[p] += products[3 * p] + products[3 * p + 1] + products[3 * p + 2]
+        self.partial[row] -= total
         if not known:
-            self.feedback_bad[pad + n] = True
+            self.feedback_bad[row] = True
 
     def _training_short(self, n, taps):
         """Training feedback taps 1 to 4, in the cycles of the DFE build's taps."""
-        pad = self.pad
+        row = self.pad + n
         values, known = self._taps("tfb", uniform=n)
-        total = np.zeros(PAIRS, dtype=np.int64)
+        total = [0] * PAIRS
         for k in taps:
             if k <= values.shape[0]:
-                total += values[k - 1] * training_level(self.hat[pad + n - k])
-                known &= bool(self.hat_ok[pad + n - k])
-        self.training_partial[pad + n] += total
+                for p, (tap, value) in enumerate(zip(values[k - 1].tolist(), self.hat[row - k].tolist())):
+                    total[p] += tap * (TFB_LEVEL if value >= 0 else -TFB_LEVEL)
+                known &= bool(self.hat_ok[row - k])
+        self.training_partial[row] += total
         if not known:
-            self.training_bad[pad + n] = True
+            self.training_bad[row] = True
 
     @staticmethod
     def _operand_products(taps, operands):
@@ -1065,47 +1127,51 @@ class SegmentEngine:
         n = b - self.pre
         if n < 0 or n >= self.decisions:
             return
-        pad = self.pad
+        row = self.pad + n
+        thp = self.build.thp
         pam2 = self.seq.state in PAM2_STATES
-        self.pam2[pad + n] = pam2
-        if self.build.thp:
+        self.pam2[row] = pam2
+        if thp:
             self._rebuild_ahead(n)
-        z = self.y[n] + self.partial[pad + n] - self.dfe_tail[pad + n] - self.fext_tail[pad + n]
+        z = [y + partial - dfe - fext for y, partial, dfe, fext in
+             zip(self.y[n].tolist(), self.partial[row].tolist(), self.dfe_tail[row].tolist(),
+                 self.fext_tail[row].tolist())]
         training_bad = False
-        if self.build.thp and pam2:
-            z -= self.training_partial[pad + n] + self.training_tail[pad + n]
-            training_bad = bool(self.training_bad[pad + n])
-        if self.build.thp:
-            index, soft, error, unfolded, _ = slice_modulo(z, pam2)
+        if thp and pam2:
+            z = [value - (partial + tail) for value, partial, tail in
+                 zip(z, self.training_partial[row].tolist(), self.training_tail[row].tolist())]
+            training_bad = bool(self.training_bad[row])
+        if thp:
+            index, soft, error, unfolded = zip(*[slice_modulo_one(value, pam2) for value in z])
         else:
-            index, soft, error, _ = slice_value(z, pam2)
-            unfolded = 2 * index - 15
+            index, soft, error = zip(*[slice_one(value, pam2) for value in z])
+            unfolded = [2 * value - 15 for value in index]
         self.index[n] = index
         self.soft[n] = soft
         self.z[n] = z
-        known = not (self.y_bad[pad + n] or self.feedback_bad[pad + n] or training_bad)
+        known = not (self.y_bad[row] or self.feedback_bad[row] or training_bad)
         self.known[n] = known
         data = self.data
         forced = n < data.flush_from or data.undefined[n] or not known
         if forced and data.design_present[n]:
-            levels = 2 * data.design_index[n] - 15
-            limit = 1 << (sec("ERR_W") - 1)
-            self.error[pad + n] = clip(data.design_soft[n] - (levels << sec("SOFT_FRAC")), -limit, limit - 1)
-            self.error_ok[pad + n] = True
-            if self.build.thp:
+            levels = [2 * value - 15 for value in data.design_index[n].tolist()]
+            design_soft = data.design_soft[n].tolist()
+            error = [min(max(value - (level << SOFT_FRAC), ERR_MIN), ERR_MAX)
+                     for value, level in zip(design_soft, levels)]
+            self.error_ok[row] = True
+            if thp:
                 # u is not on the port; the model's modulo count holds where its soft value agrees
-                self.hat[pad + n] = levels + (unfolded - (2 * index - 15))
-                self.hat_ok[pad + n] = not self.y_bad[pad + n] and bool((soft == data.design_soft[n]).all())
+                self.hat[row] = [level + (u - (2 * i - 15)) for level, u, i in zip(levels, unfolded, index)]
+                self.hat_ok[row] = not self.y_bad[row] and list(soft) == design_soft
             else:
-                self.hat[pad + n] = levels
-                self.hat_ok[pad + n] = True
+                self.hat[row] = levels
+                self.hat_ok[row] = True
         else:
-            self.hat[pad + n] = unfolded
-            self.error[pad + n] = error
-            self.hat_ok[pad + n] = known or not forced
-            self.error_ok[pad + n] = known or not forced
-        limit = 1 << (ERRQ_W - 1)
-        self.errq[pad + n] = clip(self.error[pad + n] >> ERRQ_SHIFT, -limit, limit - 1)
+            self.hat[row] = unfolded
+            self.hat_ok[row] = known or not forced
+            self.error_ok[row] = known or not forced
+        self.error[row] = error
+        self.errq[row] = [min(max(value >> ERRQ_SHIFT, ERRQ_MIN), ERRQ_MAX) for value in error]
 
     # partner sequence rebuilt for FEXT (THP build)
 
@@ -1166,7 +1232,8 @@ class SegmentEngine:
             return
         first = pad + d + TABLE_TAPS + 1
         span = taps.shape[0] - TABLE_TAPS
-        self.training_tail[first:first + span] += taps[TABLE_TAPS:] * training_level(self.hat[pad + d])
+        levels = [TFB_LEVEL if value >= 0 else -TFB_LEVEL for value in self.hat[pad + d].tolist()]
+        self.training_tail[first:first + span] += taps[TABLE_TAPS:] * np.array(levels, dtype=np.int64)
         if not (known and self.hat_ok[pad + d]):
             self.training_bad[first:first + span] = True
 
@@ -1210,6 +1277,8 @@ class SegmentEngine:
             self.mse_taken[pad + m] = True
         if not self._adapting(cycle):
             return
+        if self.shift("ffe") == STEP_STOP and self.shift("dfe") == STEP_STOP and self.shift("fext") == STEP_STOP:
+            return
         direction = sign(self.error[pad + m])
         error_ok = bool(self.error_ok[pad + m])
         gain = self._gain_gear()
@@ -1250,12 +1319,13 @@ class SegmentEngine:
         shift = self.shift("fext")
         if shift != STEP_STOP:
             group = m % GROUPS
-            lags = np.arange(group, self.taps["fext"], GROUPS) + 2
+            lags = self.fext_lags[group]
             rho = self._dither("fext", PATHS, shift)
             self.fext_log.append((m, shift))
             if len(lags):
-                regressors = self.hat[pad + m - lags][:, PATH_AGGRESSOR]
-                ok = error_ok and bool(self.hat_ok[pad + m - lags].all())
+                rows = pad + m - lags
+                regressors = self.hat[rows[:, None], PATH_AGGRESSOR]
+                ok = error_ok and bool(self.hat_ok[rows].all())
                 delta = direction[PATH_VICTIM] * dither.step(regressors, shift, STEP_P["fext"], rho)
                 if self.build.thp:
                     # lags from REBUILT_LAG on step with the operand o, one operand LSB on one live LSB
@@ -1268,13 +1338,13 @@ class SegmentEngine:
     def _take_ffe_quant(self, b, cycle):
         j = b - CANCEL_LEAD
         taps, known = self._ffe_live_for_quant(cycle)
-        shift = self.filt_shift_before
-        self.ffe_quant[j] = (quantize_ffe(taps >> GUARD, shift), known)
+        # quantized where a filtered update uses it
+        self.ffe_quant[j] = (taps >> GUARD, self.filt_shift_before, known)
 
     def _ffe_live_for_quant(self, cycle):
         swap = self.swap
         values = self.live.values["ffe"]
-        known = bool(self.live.known["ffe"].all())
+        known = self._all_known("ffe")
         if swap is None or "ffe" not in swap["new"]:
             return values, known
         # tap k has exchanged once it formed its product for output M
@@ -1287,8 +1357,8 @@ class SegmentEngine:
 
     def _canceller_updates(self, b, cycle):
         j = b - CANCEL_LEAD
-        quant, quant_known = self.ffe_quant.pop(j, (None, False))
-        powers, weights, main_known, armed = self.rule_read.pop(j, (None, [0] * PAIRS, False, None))
+        ffe_taps, quant_shift, quant_known = self.ffe_quant.pop(j, (None, 0, False))
+        monitors, weights, main_known, armed = self.rule_read.pop(j, (None, [0] * PAIRS, False, None))
         offsets = self.offset_read.pop(j, 0)
         if not self._adapting(cycle):
             return
@@ -1298,6 +1368,7 @@ class SegmentEngine:
             error = self.residual[pad + j]
             ok = bool(self.residual_ok[pad + j]) and j >= 0
         elif self.controls.ctrl("FILTERED"):
+            quant = quantize_ffe(ffe_taps, quant_shift)
             taps = quant.shape[0]
             rows = slice(pad + j - self.pre, pad + j - self.pre + taps)
             error = (quant * self.errq[rows]).sum(axis=0)
@@ -1305,9 +1376,12 @@ class SegmentEngine:
         else:
             error = self.error[pad + j]
             ok = bool(self.error_ok[pad + j])
-        direction = sign(error)
         group = j % GROUPS
-        powers = powers[seq.state == CANCEL] if powers else [steprule.POWER_MIN] * PAIRS
+        if monitors:
+            cancel = seq.state == CANCEL
+            powers = [steprule.error_power(cancel, residual, mse, main) for residual, mse, main in zip(*monitors)]
+        else:
+            powers = [steprule.POWER_MIN] * PAIRS
         source = pad + j - ALIGN_OFFSET - self.data.align[max(j, 0)]
         # an average still filling after INIT gives the table step and adds nothing
         armed = bool(armed and armed[seq.state == CANCEL])
@@ -1316,9 +1390,12 @@ class SegmentEngine:
         if self.shift("echo") != STEP_STOP and armed:
             self._land(cycle + 1, UPDATE, self._weight_landing(cycle + 1, powers))
         if self.controls.field(steprule.REG_STEP_RULE, 0, 1):
+            direction = [1 if value >= 0 else -1 for value in error.tolist()]
             self._rule_updates(cycle, j, direction, ok and (main_known or seq.state == CANCEL), group, source,
                                powers, weights, offsets, armed)
             return
+
+        direction = sign(error)
 
         shift = self.shift("echo")
         if shift != STEP_STOP:
@@ -1352,12 +1429,11 @@ class SegmentEngine:
         j = b - CANCEL_LEAD
         taps, known = self._ffe_live_for_quant(cycle)
         main = (taps[self.pre] >> GUARD).tolist()
-        # CANCEL or not is told by the state of G
-        powers = {cancel: [steprule.error_power(cancel, self.seq.res[p], self.seq.mse[p], main[p]) for p in range(PAIRS)]
-                  for cancel in (True, False)}
-        leak = 1 << self.controls.field(sec("REG_MSE_CFG"), 0, 4)
+        # CANCEL or not is told by the state of G, so S_p is worked out there from what is read now
+        monitors = (list(self.seq.res), list(self.seq.mse), main)
+        leak = 1 << self.controls.field(REG_MSE_CFG, 0, 4)
         armed = {True: self.seq.res_count >= leak, False: self.seq.mse_count >= leak}
-        self.rule_read[j] = (powers, list(self.weight), known, armed)
+        self.rule_read[j] = (monitors, list(self.weight), known, armed)
         if self.rule_log is not None:
             self.rule_monitors[j] = (list(self.seq.res), list(self.seq.mse), main, self.seq.res_count,
                                      self.seq.mse_count)
@@ -1387,32 +1463,47 @@ class SegmentEngine:
         p_bits = self.step_p["echo"]
 
         # updates of a pair under capture are dropped and leave its word alone
-        updating = np.ones(PAIRS, dtype=bool)
+        updating = [True] * PAIRS
         for capture in self.captures:
             if capture.act < cycle <= capture.last_decide:
                 updating[capture.pair] = False
-        for name, columns, victims in (("echo", PAIRS, np.arange(PAIRS)), ("next", PATHS, PATH_VICTIM)):
-            chosen = [shifts[name][p] for p in victims]
-            making = np.array([s is not None for s in chosen]) & (updating if name == "echo" else True)
-            if not making.any():
+        signs = direction
+        for name, victims, aggressors, sources in (("echo", ECHO_VICTIM, ECHO_AGGRESSOR, source),
+                                                   ("next", PATH_VICTIM_LIST, PATH_AGGRESSOR, source[PATH_VICTIM])):
+            # multiplier and right shift of each victim pair's step, None for a pair that makes no update
+            terms = []
+            for p, quarter in enumerate(shifts[name]):
+                if quarter is None or name == "echo" and not updating[p]:
+                    terms.append(None)
+                    continue
+                whole = (quarter >> 2) + steprule.MANTISSA_BITS
+                mantissa = steprule.MANTISSA[quarter & 3]
+                terms.append((mantissa << (p_bits - whole), 0) if whole <= p_bits else (mantissa, whole - p_bits))
+            if all(term is None for term in terms):
                 continue
-            quarter = np.array([s or 0 for s in chosen], dtype=np.int64)
+
+            # per column: multiplier, dither addend, shift and sign; a column that drops bits uses its word
             first = dither.BASE[name]
-            words = self.rho[first:first + columns].copy()
-            used = making & steprule.dithered(quarter, p_bits)
-            self.rho[first:first + columns] = np.where(used, dither.advance(words), words)
-            taps = np.arange(group, self.taps[name], GROUPS)
+            rho = self.rho
+            columns = []
+            for c, p in enumerate(victims):
+                term = terms[p]
+                if term is None:
+                    columns.append((0, 0, 0, 0))
+                    continue
+                multiplier, drop = term
+                if drop:
+                    word = rho[first + c]
+                    rho[first + c] = dither.advance_word(word)
+                    columns.append((multiplier, word & ((1 << drop) - 1), drop, signs[p]))
+                else:
+                    columns.append((multiplier, 0, 0, signs[p]))
+            taps = self.group_taps[name][group]
             if not len(taps):
                 continue
-            if name == "echo":
-                rows = source[None, :] - taps[:, None]
-                regressors = self.symbols[rows, np.arange(PAIRS)]
-                signs = direction
-            else:
-                rows = source[PATH_VICTIM][None, :] - taps[:, None]
-                regressors = self.symbols[rows, PATH_AGGRESSOR]
-                signs = direction[PATH_VICTIM]
-            delta = signs * steprule.step(regressors, quarter, p_bits, words) * making
+            rows = sources[None, :] - taps
+            multiplier, addend, drop, sign_used = np.array(columns, dtype=np.int64).T
+            delta = ((self.symbols[rows, aggressors] * multiplier + addend) >> drop) * sign_used
             self._update(cycle + GROUP_LAND, name, slice(group, None, GROUPS), delta,
                          ok and bool(self.symbol_ok[rows].all()))
 
@@ -1427,7 +1518,7 @@ class SegmentEngine:
                 self.live.known[name][rows] = False
             if overflow:
                 self._overflow(name, landing)
-            self._changed(name)
+            self._changed(name, known=not ok)
         apply.names = (name,)
         apply.label = f"{name} update decided in cycle {landing - (1 if name in ('ffe', 'dfe', 'tfb') else GROUP_LAND)}"
         self._land(landing, UPDATE, apply)

@@ -36,6 +36,14 @@ _LOW = np.array([_advance_one(w) for w in range(1 << 10)], dtype=np.int64)
 _HIGH = np.array([_advance_one(w << 10) for w in range(1 << 10)], dtype=np.int64)
 
 
+_LOW_WORDS = _LOW.tolist()
+_HIGH_WORDS = _HIGH.tolist()
+
+
+def advance_word(word):
+    return _LOW_WORDS[word & 1023] ^ _HIGH_WORDS[word >> 10]
+
+
 def seeds():
     return np.array([(SEED * (i + 1)) & MASK for i in range(WORDS)], dtype=np.int64)
 
@@ -51,3 +59,12 @@ def step(x, shift, p_bits, rho):
         return x << (p_bits - shift)
     drop = shift - p_bits
     return (x + (np.asarray(rho, dtype=np.int64) & ((1 << drop) - 1))) >> drop
+
+
+def step_values(values, shift, p_bits, rho):
+    """step() of one plain int per updater, each with its own word."""
+    if shift <= p_bits:
+        return [value << (p_bits - shift) for value in values]
+    drop = shift - p_bits
+    mask = (1 << drop) - 1
+    return [(value + (word & mask)) >> drop for value, word in zip(values, rho)]

@@ -23,6 +23,8 @@ SLICE_FRAC = sec("SLICE_FRAC")
 THP_W = sec("THP_W")
 THP_FRAC = sec("THP_FRAC")
 TXDAC_FRAC = sec("TXDAC_FRAC")
+TXDAC_W = sec("TXDAC_W")
+DEC_W = sec("DEC_W")
 FB_COEF_FRAC = sec("FB_COEF_FRAC")
 ALIGN_OFFSET = sec("ALIGN_OFFSET")
 FEXT_FIRST_LAG = sec("FEXT_FIRST_LAG")
@@ -102,6 +104,46 @@ def slice_modulo(z, pam2=False):
     return index, soft, error, level(index) + 32 * count, overflow
 
 
+SOFT_MIN, SOFT_MAX = -(1 << (SOFT_W - 1)), (1 << (SOFT_W - 1)) - 1
+ERR_MIN, ERR_MAX = -(1 << (ERR_W - 1)), (1 << (ERR_W - 1)) - 1
+SOFT_HALF = 1 << (SOFT_SHIFT - 1)
+FOLD_SHIFT = sec("FOLD_SHIFT")
+FOLD_COUNT_MAX = sec("FOLD_COUNT_MAX")
+
+
+def slice_one(z, pam2=False):
+    """slice_value() for one plain int z, without the overflow flag: (index, soft, error)."""
+    if pam2:
+        index = PAM2_HIGH if z >= 0 else PAM2_LOW
+    else:
+        index = min(max((z >> (SLICE_FRAC + 1)) + LEVELS // 2, 0), LEVELS - 1)
+    soft = min(max((z + SOFT_HALF) >> SOFT_SHIFT, SOFT_MIN), SOFT_MAX)
+    error = min(max(soft - ((2 * index - (LEVELS - 1)) << SOFT_FRAC), ERR_MIN), ERR_MAX)
+    return index, soft, error
+
+
+def slice_modulo_one(z, pam2=False):
+    """slice_modulo() for one plain int z, without the overflow flag: (index, soft, error, unfolded)."""
+    count = 0
+    if not pam2:
+        count = min(max((z + (1 << (FOLD_SHIFT - 1))) >> FOLD_SHIFT, -FOLD_COUNT_MAX), FOLD_COUNT_MAX)
+        z -= count << FOLD_SHIFT
+    index, soft, error = slice_one(z, pam2)
+    return index, soft, error, 2 * index - (LEVELS - 1) + 32 * count
+
+
+RES_MIN, RES_MAX = -(1 << (RES_W - 1)), (1 << (RES_W - 1)) - 1
+THP_RES_UP = sec("THP_CANCEL_FRAC") - sec("TRIM_FRAC")
+THP_RES_SHIFT = sec("THP_RES_SHIFT")
+
+
+def residual_one(trimmed, replica_value, thp=False):
+    """residual(), or residual_thp() with thp, for one plain int sample, without the overflow flag."""
+    up, shift = (THP_RES_UP, THP_RES_SHIFT) if thp else (RES_UP, RES_SHIFT)
+    value = ((trimmed << up) - replica_value + (1 << (shift - 1))) >> shift
+    return min(max(value, RES_MIN), RES_MAX)
+
+
 def residual_thp(trimmed, replica_value):
     """THP build: residual r (Q13.3) from a trimmed sample and a Q22.16 replica."""
     up = sec("THP_CANCEL_FRAC") - sec("TRIM_FRAC")
@@ -135,14 +177,14 @@ def precode(level_value, thp_taps, history):
 
 def txdac_word(values):
     """Line-driver words of the four pairs (Q5.5) packed for m_txdac_data."""
-    return sum((int(v) & ((1 << sec("TXDAC_W")) - 1)) << (sec("TXDAC_W") * p) for p, v in enumerate(values))
+    return sum((int(v) & ((1 << TXDAC_W) - 1)) << (TXDAC_W * p) for p, v in enumerate(values))
 
 
 def decision_word(indices, softs):
     word = 0
     for p in range(PAIRS):
         pair = (int(indices[p]) << SOFT_W) | (int(softs[p]) & ((1 << SOFT_W) - 1))
-        word |= pair << (sec("DEC_W") * p)
+        word |= pair << (DEC_W * p)
     return word
 
 
