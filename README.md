@@ -199,7 +199,12 @@ and the 12 listed known failures, the full-size THP testbench built by its
 first test. Its formal proofs, coverage figures, mutants (92 killed, 6
 proved equivalent, 2 waived, none surviving) and elaboration passed, and the
 whole run took 104 minutes, over the 90 minutes it is meant to keep to. The
-tests have since been given the eighth core once the proofs end.
+tests have since been given the eighth core once the proofs end, and the
+trace checker has become 1.4 to 1.7 times faster on long adapting traces.
+The faster checker printed the same output as that run's on every trace of
+it whose simulation passed (132 traces); the 16 traces of listed known
+failures whose simulation stopped first have no output of that run to
+compare with.
 
 | Target | What it does |
 | --- | --- |
@@ -786,7 +791,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - The last full `.ci/run` took 104 minutes on the 8-core machine with
   other processes beside it, over the 90 minutes it is meant to keep to (the
   limit is 120), and `make test` took 87 of them. The model checks of the
-  linked runs, two to five minutes per port, are the largest share.
+  linked runs, two to five minutes per port before the checker was made
+  faster, are the largest share. The run has not been timed since.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
