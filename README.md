@@ -202,7 +202,7 @@ whole run took 104 minutes, over the 90 minutes it is meant to keep to. The
 tests have since been given the eighth core once the proofs end, and the
 trace checker has become 1.4 to 1.7 times faster on long adapting traces.
 The faster checker printed the same output as that run's on every trace of
-it whose simulation passed (132 traces); the 16 traces of listed known
+it whose simulation passed (144 traces); the 17 traces of listed known
 failures whose simulation stopped first have no output of that run to
 compare with.
 
