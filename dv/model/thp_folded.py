@@ -10,12 +10,12 @@ import sys
 
 from . import adapt
 from .check import TraceError, build_from, check, read_trace
-from .sec_model import slice_modulo
+from .sec_model import slice_modulo_one
 
 
 def slice_folded(z, pam2=False):
-    index, soft, error, _, overflow = slice_modulo(z, pam2)
-    return index, soft, error, 2 * index - 15, overflow
+    index, soft, error, _ = slice_modulo_one(z, pam2)
+    return index, soft, error, 2 * index - 15
 
 
 # Where a decision is taken from the design, the checker trusts its feedback
@@ -45,7 +45,7 @@ def main(argv=None):
     if not build.thp:
         print("ERROR not a THP build trace")
         return 2
-    adapt.slice_modulo = slice_folded
+    adapt.slice_modulo_one = slice_folded
     adapt.SegmentEngine._slice = slice_trusting
     report = io.StringIO()
     passed, _ = check(trace, build, out=report)
