@@ -192,19 +192,17 @@ group of tests runs in a process of its own and so compiles as a function
 of its own. The full-size THP build, added since, took 33 minutes of
 compile (1,783 CPU seconds, 2.0 GB peak in one process) with several other
 testbench builds and a layout run on the machine, where the reduced THP
-build took 24 minutes. The last full `.ci/run` ran on a clean clone on the
-8-core machine with two or three other processes beside it, seven tests at a
-time. `make test` took 87 minutes and 28,001 CPU seconds, with 327 passed
-and the 12 listed known failures, the full-size THP testbench built by its
-first test. Its formal proofs, coverage figures, mutants (92 killed, 6
-proved equivalent, 2 waived, none surviving) and elaboration passed, and the
-whole run took 104 minutes, over the 90 minutes it is meant to keep to. The
-tests have since been given the eighth core once the proofs end, and the
-trace checker has become 1.4 to 1.7 times faster on long adapting traces.
-The faster checker printed the same output as that run's on every trace of
-it whose simulation passed (144 traces); the 17 traces of listed known
-failures whose simulation stopped first have no output of that run to
-compare with.
+build took 24 minutes. The last full `.ci/run` ran on a clean clone on the 8-core machine, with
+every core given to the tests once the proofs end and eight helper
+processes (model studies and unit builds) beside it. It took 90 minutes, at
+the 90 minutes it is meant to keep to (the limit is 120), with 326 passed
+and 13 failed. Twelve of those are the listed known failures. The
+thirteenth, top_thp_fext_wrap, failed in its probe `python3 -m
+dv.model.thp_folded`, which swaps in a slicer that feeds folded levels to
+FEXT and must then see a mismatch: the faster trace checker calls a
+different slicer function, so the swap no longer took effect. The probe
+now swaps that function and reports the mismatch again on the trace of
+that run. The full run was not repeated after the fix.
 
 | Target | What it does |
 | --- | --- |
@@ -788,11 +786,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- The last full `.ci/run` took 104 minutes on the 8-core machine with
-  other processes beside it, over the 90 minutes it is meant to keep to (the
-  limit is 120), and `make test` took 87 of them. The model checks of the
-  linked runs, two to five minutes per port before the checker was made
-  faster, are the largest share. The run has not been timed since.
+- The last full `.ci/run` took 90 minutes on the 8-core machine with
+  eight other processes beside it, at the 90 minutes it is meant to keep to
+  (the limit is 120). The model checks of the linked runs are the largest
+  share of `make test`.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic reaches 0.662 beats per cycle, not one, because
   waitrequest must rise once two reads are pending.
