@@ -193,7 +193,7 @@ of its own. The full-size THP build, added since, took 33 minutes of
 compile (1,783 CPU seconds, 2.0 GB peak in one process) with several other
 testbench builds and a layout run on the machine, where the reduced THP
 build took 24 minutes. The last full `.ci/run` ran on a clean clone on the 8-core machine, with
-every core given to the tests once the proofs end and eight helper
+every core given to the tests once the proofs end and eight other
 processes (model studies and unit builds) beside it. It took 90 minutes, at
 the 90 minutes it is meant to keep to (the limit is 120), with 326 passed
 and 13 failed. Twelve of those are the listed known failures. The
