@@ -19,6 +19,9 @@ TB_FLAGS  := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDT
              --output-split 20000 --output-split-cfuncs 5000
 # Reduced tap counts for most runs, full size for the *_full tests
 TB_SMALL  := -GECHO_TAPS=64 -GNEXT_TAPS=32
+# The full-size builds take far longer to compile than their few short runs,
+# so their models are compiled without C++ optimization.
+TB_QUICK  := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TB_RUN    := +cases=dv/tests/cases +verilator+seed+1
 
 # One build per size; tests take a lock around make so parallel runs share it
@@ -29,7 +32,7 @@ $(TB_OUT)/$(1)/Vsec_tb: $(TB_SOURCES) $(TB_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rt
 	    -f rtl/checkers.f $(filter-out rtl/%,$(filter %.sv,$(TB_SOURCES)))
 endef
 $(eval $(call tb_build,small,$(TB_SMALL)))
-$(eval $(call tb_build,full,))
+$(eval $(call tb_build,full,$(TB_QUICK)))
 
 # Simulation, then the model check of the trace it wrote
 tb_size = $(if $(filter %_full,$(1)),full,small)

@@ -24,7 +24,7 @@ $(TB_OUT)/$(1)/Vsec_tb: $(TB_SOURCES) $(TB_RTL) $(TB_THP_RTL) rtl/sec_defs.vh rt
 	    -f rtl/checkers.f -f rtl/checkers_thp.f $(filter-out rtl/%,$(filter %.sv,$(TB_SOURCES)))
 endef
 $(eval $(call tb_thp_build,thp_small,$(TB_SMALL)))
-$(eval $(call tb_thp_build,thp_full,))
+$(eval $(call tb_thp_build,thp_full,$(TB_QUICK)))
 
 thp_size = $(if $(filter %_full,$(1)),thp_full,thp_small)
 
