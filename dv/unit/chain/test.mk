@@ -2,12 +2,13 @@
 CHAIN_BUILD := $(BUILD)/cancel
 CHAIN_SRC   := rtl/sec_cancel_tap.v rtl/sec_cancel_chain.v rtl/sec_replica.v \
                rtl/checkers/sec_cancel_chain_chk.sv dv/unit/chain/tb_cancel_chain.sv
-CHAIN_FLAGS := --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) \
-               --x-assign unique --x-initial unique -Irtl --top-module tb_cancel_chain -o tb
 
-# The full-size model is large and mostly compile time, so it is compiled
-# without C++ optimization.
+# Each test builds its own model, and most runs take under a second, so the
+# models are compiled without C++ optimization.
 CHAIN_QUICK := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+CHAIN_FLAGS := --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) \
+               --x-assign unique --x-initial unique -Irtl --top-module tb_cancel_chain -o tb \
+               $(CHAIN_QUICK)
 
 # $(1) test name, $(2) parameters, $(3) seed
 define chain_test
@@ -26,4 +27,4 @@ $(eval $(call chain_test,chain_echo_product_reg,-GUNIT=0 -GTAPS=24 -GSWAP_SPAN=3
 $(eval $(call chain_test,chain_echo_thp,-GUNIT=0 -GTAPS=24 -GSYM_W=10 -GSUM_W=37 -GSWAP_SPAN=32,13))
 $(eval $(call chain_test,chain_next_small,-GUNIT=1 -GTAPS=16 -GSUM_W=29 -GSWAP_SPAN=32,14))
 $(eval $(call chain_test,chain_next_long_span,-GUNIT=1 -GTAPS=16 -GSUM_W=29 -GSWAP_SPAN=328,16))
-$(eval $(call chain_test,chain_echo_full,-GUNIT=0 -GTAPS=320 -GSWAP_SPAN=328 $(CHAIN_QUICK),15))
+$(eval $(call chain_test,chain_echo_full,-GUNIT=0 -GTAPS=320 -GSWAP_SPAN=328,15))

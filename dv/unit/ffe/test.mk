@@ -1,6 +1,9 @@
 # sec_ffe and sec_fext unit tests
 FFE_DIR   := $(BUILD)/ffe
-FFE_VFLAGS := --binary --timing --assert -Irtl -Wno-lint -Wno-style -j $(JOBS)
+# The runs take under a second, so the models are compiled without C++
+# optimization.
+FFE_VFLAGS := --binary --timing --assert -Irtl -Wno-lint -Wno-style -j $(JOBS) \
+              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 FFE_RTL   := rtl/sec_ffe.v rtl/sec_ffe_pair.v rtl/sec_dither.v rtl/checkers/sec_ffe_chk.sv rtl/checkers/sec_ffe_pair_chk.sv
 FEXT_RTL  := rtl/sec_fext.v rtl/sec_fext_victim.v rtl/checkers/sec_fext_chk.sv
 FFE_RAND  := +verilator+rand+reset+2

@@ -9,6 +9,11 @@ THP_RAND    := +verilator+rand+reset+2
 THP_REBUILD_RTL := rtl/sec_fext_rebuild.v rtl/sec_thp_csa.v rtl/checkers/sec_fext_rebuild_chk.sv
 THP_PRECODER_CASES := random_400 random_200 peak_400 peak_200 gap_400 double_200
 
+# Builds whose runs take seconds are compiled without C++ optimization. The
+# reduced precoder, layout, rebuild and wired builds keep it, because their
+# runs add up to more than the compile saves.
+THP_QUICK   := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 TESTS += thp_lint thp_ref $(addprefix thp_precoder_,$(THP_PRECODER_CASES)) thp_precoder_full_400 \
          thp_precoder_layout_400 thp_precoder_layout_200
 
@@ -38,7 +43,7 @@ $(THP_DIR)/precoder/Vtb_precoder: dv/unit/thp/tb_precoder.sv $(THP_TX_RTL) rtl/s
 
 $(THP_DIR)/precoder_full/Vtb_precoder: dv/unit/thp/tb_precoder.sv $(THP_TX_RTL) rtl/sec_defs.vh
 	@mkdir -p $(THP_DIR)
-	flock $(THP_DIR)/.lock_precoder_full $(VERILATOR) $(THP_VFLAGS) --top-module tb_precoder \
+	flock $(THP_DIR)/.lock_precoder_full $(VERILATOR) $(THP_VFLAGS) $(THP_QUICK) --top-module tb_precoder \
 	  -GECHO_TAPS=320 -GNEXT_TAPS=128 -Mdir $(THP_DIR)/precoder_full dv/unit/thp/tb_precoder.sv \
 	  $(THP_TX_RTL)
 
@@ -110,7 +115,7 @@ TESTS += $(addprefix thp_,$(THP_MODULO_CASES))
 
 $(THP_DIR)/modulo/Vtb_slicer: dv/unit/slicer/tb_slicer.sv $(SLICER_RTL) rtl/sec_defs.vh
 	@mkdir -p $(THP_DIR)
-	flock $(THP_DIR)/.lock_modulo $(VERILATOR) $(THP_VFLAGS) --top-module tb_slicer -GTHP=1 \
+	flock $(THP_DIR)/.lock_modulo $(VERILATOR) $(THP_VFLAGS) $(THP_QUICK) --top-module tb_slicer -GTHP=1 \
 	  -Mdir $(THP_DIR)/modulo dv/unit/slicer/tb_slicer.sv $(SLICER_RTL)
 
 define THP_MODULO_TEST
@@ -130,12 +135,12 @@ TESTS += thp_fext_400 thp_fext_200 thp_fext_small_200
 
 $(THP_DIR)/fext/Vtb_fext: dv/unit/ffe/tb_fext.sv $(FEXT_RTL) rtl/sec_defs.vh
 	@mkdir -p $(THP_DIR)
-	flock $(THP_DIR)/.lock_fext $(VERILATOR) $(THP_VFLAGS) --top-module tb_fext -GTHP=1 \
+	flock $(THP_DIR)/.lock_fext $(VERILATOR) $(THP_VFLAGS) $(THP_QUICK) --top-module tb_fext -GTHP=1 \
 	  -Mdir $(THP_DIR)/fext dv/unit/ffe/tb_fext.sv $(FEXT_RTL)
 
 $(THP_DIR)/fext_small/Vtb_fext: dv/unit/ffe/tb_fext.sv $(FEXT_RTL) rtl/sec_defs.vh
 	@mkdir -p $(THP_DIR)
-	flock $(THP_DIR)/.lock_fext_small $(VERILATOR) $(THP_VFLAGS) --top-module tb_fext -GTHP=1 \
+	flock $(THP_DIR)/.lock_fext_small $(VERILATOR) $(THP_VFLAGS) $(THP_QUICK) --top-module tb_fext -GTHP=1 \
 	  -GTAPS=6 -GPRE=3 -Mdir $(THP_DIR)/fext_small dv/unit/ffe/tb_fext.sv $(FEXT_RTL)
 
 .PHONY: test-thp_fext_400 test-thp_fext_200 test-thp_fext_small_200
@@ -153,7 +158,7 @@ TESTS += thp_train_fb_400 thp_train_fb_200 thp_train_fb_gears_400
 
 $(THP_DIR)/train_fb/Vtb_train_fb: dv/unit/thp/tb_train_fb.sv $(SLICER_RTL) rtl/sec_defs.vh
 	@mkdir -p $(THP_DIR)
-	flock $(THP_DIR)/.lock_train_fb $(VERILATOR) $(THP_VFLAGS) --top-module tb_train_fb \
+	flock $(THP_DIR)/.lock_train_fb $(VERILATOR) $(THP_VFLAGS) $(THP_QUICK) --top-module tb_train_fb \
 	  -Mdir $(THP_DIR)/train_fb dv/unit/thp/tb_train_fb.sv $(SLICER_RTL)
 
 define THP_TRAIN_FB_TEST
