@@ -192,10 +192,11 @@ its baseline. `make test` prints the wall-clock
 and CPU seconds of every test. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
 to 14 minutes of compile with the four built side by side, because every
 group of tests runs in a process of its own and so compiles as a function
-of its own. The full-size THP build, added since, took 33 minutes of
-compile (1,783 CPU seconds, 2.0 GB peak in one process) with several other
-testbench builds and a layout run on the machine, where the reduced THP
-build took 24 minutes. The last full `.ci/run` ran on a clean clone on the 8-core machine with
+of its own. The full-size DFE and THP builds serve a few short runs, so
+they are compiled without C++ optimization. With a layout run on the
+machine, the full-size THP build and its test took 4 minutes (342 CPU
+seconds, 18 of them in the simulation), where at -Os they took 34 minutes and
+2,725 CPU seconds in the last full run. The last full `.ci/run` ran on a clean clone on the 8-core machine with
 three linked THP tests run beside it at low priority, and took 88 minutes
 (5,255 s): lint and `make test` 73 minutes (25,290 CPU seconds in the
 tests, 349 passed and 12 failed, all twelve listed known failures),
