@@ -96,8 +96,9 @@ valid in two consecutive cycles on either sink. At both rates it is a cycle in
 which ``s_sample_valid`` and ``s_txsym_valid`` differ. The beat is processed
 anyway, and the alignment of replicas and decision feedback is then
 undefined until the cadence is regular again for ``SEC_ECHO_TAPS`` + 192
-symbols. At 400 MBd a gap in valid is no error, but every internal pipeline
-assumes the regular cadence, so a gap has the same effect on alignment.
+symbols. At 400 MBd a gap in valid is no error, and it leaves the same
+alignment undefined. The line-driver words follow the precoder recursion over
+beats, gaps or not.
 
 Ports
 -----
@@ -1500,7 +1501,7 @@ the register is::
     ρ <- ((ρ << 1) | (ρ[19] ^ ρ[16])) mod 2^20
 
 A word is used in a cycle in which its updater makes an update (canceller and
-FEXT chains, DFE) or forms a step (FFE) with ``P < s < 31``, and it advances by
+FEXT chains, DFE, training feedback filter) or forms a step (FFE) with ``P < s < 31``, and it advances by
 19 such steps at the end of that cycle. For a FEXT word of the THP build P is
 15 here, whatever lags its group holds. Every entry of a group update, and
 every DFE or training feedback tap of a pair, takes the same ρ in one update. ``reset`` loads
@@ -2763,14 +2764,14 @@ listed and act on nothing.
      - OVF_FFE
      - W1C
      - 0
-     - residual, FFE output or FFE update saturated
+     - residual, FFE output or FFE update saturated (not by decisions below ``SEC_FLUSH`` after ``reset``)
    * -
      -
      - 10
      - OVF_SLICER
      - W1C
      - 0
-     - soft value, error or DFE update saturated
+     - soft value, error or DFE update saturated (not by decisions below ``SEC_FLUSH`` after ``reset``)
    * -
      -
      - 11

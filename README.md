@@ -301,8 +301,9 @@ values, because they reach the capture path only through refusals, and the
 source's `last_sent` may rise only while a packet is open, as the
 diagnostics source proof shows. The same miter finds m072.
 
-Lint waivers are kept in `rtl/lint/waivers.vlt` and in the Makefile, each
-with its reason. Before placement, synthesis times the data paths only,
+Lint waivers are kept in `rtl/lint/waivers.vlt`, in the Makefile and, for
+the three unread wires of `sec_top`, on the wires by name, each with its
+reason. Before placement, synthesis times the data paths only,
 because the reset net has no buffer tree yet.
 
 Software sees the block through `sw/sec_regs.h`, which the `regs_header`
@@ -816,9 +817,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   `make synth-top`, which fails on a negative setup slack, has not judged
   it, and the gate-level runs have not been repeated.
 - The gate-level runs cover the DFE build only.
-- Mixed management traffic (35 % single reads, 35 % single writes, 15 %
-  read bursts and 15 % write bursts of 2 to 8 beats) reaches 0.685 beats
-  per cycle, not one, because at most four reads and four writes may be
+- Mixed management traffic (`csr_mixed` in Measured results) stays below
+  one beat per cycle, because at most four reads and four writes may be
   pending, the allowance included, and a read is answered only after the
   coefficient return.
 - The first decisions after `reset` come from unreset chain registers, so
