@@ -590,8 +590,10 @@ def compare_states(run, trace):
             text = lambda item: f"{STATE_NAMES.get(item[1], item[1])} in cycle {item[0]}" if item else "nothing"
             problems.append(f"train_state: change {index} expected {text(want)}, seen {text(got)}")
             break
-    expected_retrain = run.retrain
-    seen_retrain = trace.retrain
+    # retrain_req is registered, so the first reset cycle shows its power-up value
+    first_reset = min(trace.resets, default=-1)
+    expected_retrain = [c for c in run.retrain if c > first_reset]
+    seen_retrain = [c for c in trace.retrain if c > first_reset]
     if expected_retrain != seen_retrain:
         extra = sorted(set(seen_retrain) - set(expected_retrain))
         missing = sorted(set(expected_retrain) - set(seen_retrain))

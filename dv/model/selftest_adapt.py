@@ -860,9 +860,19 @@ def test_train(out):
         print(f"{name}: {report.strip()}", file=out)
         expect(passed, f"{name} case must pass:\n{report}")
         expect(run.retrain, f"{name} case made no restart")
+
+        # the first reset cycle may still show a power-up retrain_req
+        powered = parse(format_trace(trace).splitlines())
+        powered.retrain.insert(0, powered.resets[0])
+        passed, report, _ = run_check(powered, TINY)
+        print(f"  retrain_req high in the first reset cycle: {'passed' if passed else 'failed'}", file=out)
+        expect(passed, f"{name} case with retrain_req in the first reset cycle must pass:\n{report}")
+
         states = trace.states
         middle = len(states) // 2
         mutants_fail(trace, TINY, out, {
+            "retrain_req in the second reset cycle": lambda t: t.retrain.insert(0, t.resets[1]),
+            "retrain_req in the first cycle after reset": lambda t: t.retrain.insert(0, t.resets[-1] + 1),
             "state change a cycle late": lambda t: t.states.__setitem__(
                 middle, (states[middle][0] + 1, states[middle][1])),
             "last state change a cycle early": lambda t: t.states.__setitem__(
