@@ -172,7 +172,7 @@ module sec_csr_mm_formal #(
   // Each read owes one answer a beat, each write one. We follow one command
   // of free choice and check that its answers come after exactly those
   // owed before it, are of its kind, and that no more than three reads are
-  // taken while it waits.
+  // taken while it waits, the cycle of its last answer included.
   (* anyseq *) wire pick_command;
   (* anyseq *) wire pick_beat;
 
@@ -453,7 +453,7 @@ module sec_csr_mm_formal #(
 
       // pending reads, a burst counting until its last beat, and pending
       // writes, a burst counting from its first beat until its answer
-      if (command_open && command_read) assert (reads_after <= 3);
+      if (command_open && command_read) assert (reads_after + take_read <= 3);
       assert (writes_open + write_start <= 4);
 
       // write beats enter in order, each once, at their burst addresses

@@ -107,7 +107,8 @@ module sec_csr_chk #(
   logic owed_any;
   logic owed_read;
   logic owed_drain;
-  logic [2:0] owed_reads;
+  int unsigned owed_reads;
+  int unsigned reads_pending;
   logic [4:0] writes_now;
   logic [4:0] answer_stall;
   logic write_acted;
@@ -129,8 +130,11 @@ module sec_csr_chk #(
     owed_any   = owed.size() != 0;
     owed_read  = owed_any && owed[0].read;
     owed_drain = owed_any && owed[0].drain;
-    owed_reads = '0;
-    foreach (owed[index]) if (owed[index].read) owed_reads = owed_reads + 3'd1;
+    owed_reads = 0;
+    foreach (owed[index]) if (owed[index].read) owed_reads++;
+
+    // A read counts from the cycle it is taken through its last beat
+    reads_pending = owed_reads + int'(port_take && s_mm_read);
 
     // A write counts from its first beat, and still in the cycle it is answered
     writes_now = 5'(port_open) + 5'(port_take && s_mm_write && port_first);
@@ -215,7 +219,9 @@ module sec_csr_chk #(
   a_answer_stall :
   assert property (@(posedge clk) disable iff (reset) answer_stall < 5'd16);
   a_pending_port :
-  assert property (@(posedge clk) disable iff (reset) owed_reads <= MAX_PENDING);
+  assert property (@(posedge clk) disable iff (reset) reads_pending <= int'(MAX_PENDING));
+  a_pending_answer :
+  assert property (@(posedge clk) disable iff (reset) s_mm_readdatavalid |-> owed_reads != 0);
   a_pending_writes :
   assert property (@(posedge clk) disable iff (reset) writes_now <= 5'(MAX_PENDING));
   a_write_after_act :
