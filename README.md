@@ -823,17 +823,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - The first decisions after `reset` come from unreset chain registers, so
   the model compares values only from `SEC_FLUSH` on, as the specification
   allows.
-- The bound checker `a_pending_port` (sec_csr_chk) and the formal
-  harness's pending-read count leave out a read taken in the cycle another
-  read is answered, a corner no test in `make test` reaches. The MM monitor
-  counts pending reads and writes exactly and runs in every management
-  test.
-- The model check compares `retrain_req` from the first traced cycle of
-  `reset`, where the port may still show its registered power-up value,
-  so `top_random_init` and `top_random_init_irq` fail there with
-  `+verilator+seed+5`, 8 or 12 (`make test` runs seed 1). The bound
-  checker `a_retrain_low_in_reset` expects it low from the second cycle of
-  `reset`, as the specification gives.
 - A precoder shadow write judged just before a `CMD.ARM` acts in the cycle
   the armed swap starts, which the specification both allows (the write is
   judged before the swap) and forbids (the swap has sole use of the
