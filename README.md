@@ -417,8 +417,8 @@ specification.
 | sec_fext_rebuild (the partner precoder recursion of the THP build) at full size, worst setup slack | +516.1 ps, 118,196 cells, 14,112.5 um2 | `make synth UNIT=sec_fext_rebuild` |
 | sec_train_fb (the training feedback filter of one pair) at full size, worst setup slack | +875.5 ps, 20,323 cells, 2,642.4 um2 | `make synth UNIT=sec_train_fb` |
 | sec_slicer_bank at its layout size (8 DFE taps), worst setup slack | +543.6 ps, 23,591 cells, 3,030.2 um2 | `make synth UNIT=sec_slicer_bank PARAMS="-set DFE_TAPS=8"` |
-| Whole block, THP build, place-and-route sizes, worst setup slack | +132.9 ps, 1,091,035 cells, 136,175.4 um2 (a modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 10 min and 4.7 GB with the DFE build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +408.5 ps, 688,053 cells, 87,684.9 um2 (a management register of sec_csr to a raw-power monitor's accumulator in sec_train), 35 min and 3.3 GB with the THP build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top` |
+| Whole block, THP build, place-and-route sizes, worst setup slack (earlier RTL, not yet synthesized on the present one) | +132.9 ps, 1,091,035 cells, 136,175.4 um2 (a modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 10 min and 4.7 GB with the DFE build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top BUILD_KIND=thp` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +285.9 ps, 687,611 cells, 87,580.7 um2 (a management register of sec_csr to a slicer lane's `z2_reg`), 39 min and 3.3 GB with a layout and test builds beside it | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
@@ -450,29 +450,28 @@ The first table holds the layouts of the present RTL under the present SDC.
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,558 | 3,720 | 51 % | +66.2 / +826.7 ps | +41.1 / +33.2 ps |
+| sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`, the transmit history and regressor reads) | 30,081 | 3,207 | 49 % | +780.5 / +1,186.5 ps | +47.5 / +50.8 ps |
 
 The rows below are earlier layouts, signed off with `reset` at the 500 ps
 of any port. They have not been run again with the reset budget, and
 sec_ffe_pair has changed since its own (its saturation flags now reset), so
-that row describes earlier RTL.
+that row describes earlier RTL. The run of sec_fext_victim with the reset
+budget was stopped in detail routing when the machine ran out of memory.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
-| sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`, the transmit history and regressor reads) | 30,081 | 3,208 | 49 % | +723.9 / +1,413.6 ps | +49.7 / +50.8 ps |
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 34,598 | 4,284 | 51 % | +319.0 / +1,218.9 ps | +46.9 / +28.5 ps |
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
-| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running | every control output known for 420 cycles after a one-cycle reset; an ID read and an `IRQ_ENABLE` write answered OKAY | `make pnr` (`pnr-gate`) |
+| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running and every interrupt cause enabled | fails: `irq` unknown from cycle 232 after reset, because `IRQ_STATUS.OVF_SLICER` is unknown once the `SEC_FLUSH` hold-off ends (see Known issues); the ID read and the `IRQ_ENABLE` write answered OKAY | `make pnr` (`pnr-gate`) |
 | The same netlist in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The netlist was synthesized before the THP build's FEXT rebuild was wired, a change made under the THP parameter only. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
 
-Both gate-level runs predate the acquisition retries, the `ACQ_TRY` register
-and the lock and divergence resets of 0.148 level squared, which change the
-DFE build too, and have not been repeated on the present RTL. The reset run
-has since been given every interrupt cause enabled and the check that `irq`
-stays low. In that form it has run only on the RTL at the layout sizes in
-Icarus, where it passes.
+The reset run above is on the present RTL. The frozen-case run predates the
+acquisition retries, the `ACQ_TRY` register and the lock and divergence
+resets of 0.148 level squared, which change the DFE build too, and has not
+been repeated on the present RTL.
 
 The whole block is synthesized at the place-and-route sizes kept in
 `syn/pnr.mk`: 16 echo taps, 8 NEXT taps, 6 FEXT taps, 12 FFE taps with the
@@ -804,18 +803,36 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- The last full `.ci/run` took 88 minutes on the 8-core machine, close to
-  the 90 minutes it is meant to keep to (the limit is 120). The model
-  checks of the linked runs are the largest share of `make test`, and the
+- A `.ci/run` has taken up to 97 minutes on an 8-core machine, over the
+  90 minutes it is meant to keep to (the limit is 120). The model checks of
+  the linked runs are the largest share of `make test`, and the
   coverage-instrumented THP build simulates about eight times slower than
   the plain one.
-- The layout sign-off is not complete on the present RTL and SDC. Fifteen
+- Verilator 5.052 counts toggles of a signal wider than 64 bits with a bit
+  loop that runs to the top of the signal for every changed 32-bit word.
+  The loop is quadratic in the width, which is most of the THP coverage
+  build's slowdown (its carry-save trees have 6,072-bit ports), and its
+  shifts credit a word's changes to the same bit positions in the words
+  above it. Bits of wide ports can therefore count as toggled when they
+  never moved, so the port toggle figures above overstate what the tests
+  toggle. By how much has not been measured over a whole coverage run.
+- The layout sign-off is not complete on the present RTL and SDC. Sixteen
   of the 18 runs of `PNR_UNITS` have been laid out with the reset budget.
-  The other three (sec_fext_victim, sec_txhist in the DFE build and
-  sec_ffe_pair) predate it, and sec_ffe_pair predates an RTL change as
-  well. Neither build has been synthesized whole since the present RTL, so
-  `make synth-top`, which fails on a negative setup slack, has not judged
-  it, and the gate-level runs have not been repeated.
+  The other two (sec_fext_victim and sec_ffe_pair) predate it, and
+  sec_ffe_pair predates an RTL change as well. The THP build has not been
+  synthesized whole since the present RTL, and the frozen-case gate-level
+  run has not been repeated.
+- The gate-level reset run fails on the present DFE netlist. Started from
+  X with every interrupt cause enabled, `IRQ_STATUS.OVF_SLICER` and so
+  `irq` are unknown from cycle 232 after reset, when the `SEC_FLUSH`
+  hold-off of the slicer's events ends. At cycle 300 the unknowns include
+  the slicer's decision history and DFE tail (`history_reg`, `product_reg`,
+  `chain_reg`), the lanes' pipeline, the adaptation error path and the
+  pair monitors, so the decisions that enter the DFE loop before the flush
+  never leave it in the simulation. Whether a power-up state can reach
+  the flag in silicon, or only Icarus' pessimism on unknowns keeps the
+  loop unknown, has not been settled. The reset run passes on the RTL in
+  Icarus, whose `if` and `case` take an unknown condition as false.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
