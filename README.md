@@ -455,8 +455,9 @@ The first table holds the layouts of the present RTL under the present SDC.
 The rows below are earlier layouts, signed off with `reset` at the 500 ps
 of any port. They have not been run again with the reset budget, and
 sec_ffe_pair has changed since its own (its saturation flags now reset), so
-that row describes earlier RTL. The run of sec_fext_victim with the reset
-budget was stopped in detail routing when the machine ran out of memory.
+that row describes earlier RTL. The runs of sec_fext_victim and
+sec_ffe_pair with the reset budget were stopped in detail routing when the
+machine ran out of memory.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
@@ -825,14 +826,17 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - The gate-level reset run fails on the present DFE netlist. Started from
   X with every interrupt cause enabled, `IRQ_STATUS.OVF_SLICER` and so
   `irq` are unknown from cycle 232 after reset, when the `SEC_FLUSH`
-  hold-off of the slicer's events ends. At cycle 300 the unknowns include
-  the slicer's decision history and DFE tail (`history_reg`, `product_reg`,
-  `chain_reg`), the lanes' pipeline, the adaptation error path and the
-  pair monitors, so the decisions that enter the DFE loop before the flush
-  never leave it in the simulation. Whether a power-up state can reach
-  the flag in silicon, or only Icarus' pessimism on unknowns keeps the
-  loop unknown, has not been settled. The reset run passes on the RTL in
-  Icarus, whose `if` and `case` take an unknown condition as false.
+  hold-off of the slicer's events ends. The unknown enters at the first
+  decision, sliced in cycle 14 from the lanes' unreset pipeline
+  (`sec_slicer_lane` `level_reg`), and stays in the DFE and FEXT loops,
+  because in gates a zero coefficient times an unknown level is unknown.
+  In silicon those loops forget every early decision once INIT has
+  cleared the coefficients, so the flag is known for every power-up
+  state, but the gate-level check cannot show it. The other datapath
+  causes read 0 in the same run. The reset run passes on the RTL in
+  Icarus, whose `if` and `case` take an unknown condition as false. The
+  THP build's modulo lanes and training feedback filter have the same
+  loops and no gate-level run.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
