@@ -196,11 +196,13 @@ of its own. The full-size DFE and THP builds serve a few short runs, so
 they are compiled without C++ optimization. With a layout run on the
 machine, the full-size THP build and its test took 4 minutes (342 CPU
 seconds, 18 of them in the simulation), where at -Os they took 34 minutes and
-2,725 CPU seconds in the last full run. The last full `.ci/run` ran on a clean clone on the 8-core machine with
-three linked THP tests run beside it at low priority, and took 88 minutes
-(5,255 s): lint and `make test` 73 minutes (25,290 CPU seconds in the
-tests, 349 passed and 12 failed, all twelve listed known failures),
-coverage 4 minutes and the mutants 10 minutes.
+2,725 CPU seconds in an earlier full run. The last full `.ci/run` ran on a
+clean clone on the 8-core machine with other builds and simulations beside
+it, and took 91 minutes (5,463 s): lint and `make test` 81 minutes (24,751
+CPU seconds in the tests, 349 passed and 12 failed, all twelve listed known
+failures), then the mutants, with the coverage merge and elaboration beside
+them, 10 minutes. The reduced THP coverage build is the longest step before
+the THP tests can start (38 minutes in that run).
 
 | Target | What it does |
 | --- | --- |
@@ -804,7 +806,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- A `.ci/run` has taken up to 97 minutes on an 8-core machine, over the
+- A `.ci/run` has taken 91 to 97 minutes on 8-core machines, over the
   90 minutes it is meant to keep to (the limit is 120). The model checks of
   the linked runs are the largest share of `make test`, and the
   coverage-instrumented THP build simulates about eight times slower than
