@@ -3612,6 +3612,11 @@ Adaptation, training and diagnostics talk over these signals:
      - I + 4
      - one-cycle pulse, live bank to its initial value at the end of it
        (sec_ffe reads ``FFE_INIT.VALUE`` in the same cycle)
+   * - ``cap_ahead``
+     - sec_adapt
+     - sec_diag
+     - G - 1
+     - high in the cycle before every decision cycle G
    * - ``cap_valid``, ``cap_index``
      - sec_adapt
      - sec_diag
@@ -3702,5 +3707,6 @@ precedence over an update. FFE tap k exchanges its banks at the end of cycle
 The write, update and INIT enables of sec_adapt come straight from control
 registers that ``reset`` clears. A write or update registered before
 ``reset`` therefore still lands at the end of cycle r, and none lands in a
-later reset cycle. ``cap_valid`` is held low while ``reset`` is high.
+later reset cycle. ``cap_ahead`` and ``cap_valid`` are held low while
+``reset`` is high.
 

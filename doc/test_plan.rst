@@ -216,7 +216,8 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
        Icarus)
    * - sec_diag
      - diag_lint, diag_unit_{400,200}, diag_reset_{400,200},
-       diag_full_{400,200}
+       diag_full_{400,200}, diag_gap_{400,200} (gaps in the stream and
+       silence after reset around the command)
    * - sec_thp and the THP build's slicer and FEXT
      - thp_lint, thp_ref, thp_precoder_random_{400,200},
        thp_precoder_peak_{400,200}, thp_precoder_gap_400,

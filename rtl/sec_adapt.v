@@ -125,6 +125,7 @@ module sec_adapt #(
     output wire                  thp_init,
 
     // Capture, events and status
+    output wire        cap_ahead,
     output wire        cap_valid,
     output wire [31:0] cap_index,
     output wire        ovf_cancel,
@@ -174,6 +175,7 @@ module sec_adapt #(
   wire [                    PATHS-1:0] fext_write;
   wire [                    PAIRS-1:0] ffe_enable;
   wire [                    PAIRS-1:0] dfe_enable;
+  wire                                 capture_ahead;
   wire                                 capture;
   wire                                 cancel_adds;
   wire [                          4:0] echo_table;
@@ -246,6 +248,7 @@ module sec_adapt #(
       .dfe_upd_en      (dfe_enable),
       .dfe_upd_negative(dfe_upd_negative),
       .dfe_upd_shift   (dfe_upd_shift),
+      .cap_ahead       (capture_ahead),
       .cap_valid       (capture),
       .cap_index       (cap_index),
       .frozen          (adapt_frozen)
@@ -484,6 +487,7 @@ module sec_adapt #(
   assign fext_grp_wr_en    = fext_write;
   assign ffe_upd_en        = ffe_enable;
   assign dfe_upd_en        = dfe_enable;
+  assign cap_ahead         = capture_ahead & ~reset;
   assign cap_valid         = capture & ~reset;
   assign echo_grp_index    = cancel_index;
   assign next_grp_index    = cancel_index;

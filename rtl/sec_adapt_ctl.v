@@ -93,6 +93,7 @@ module sec_adapt_ctl #(
     output wire [           4:0] dfe_upd_shift,
 
     // Capture and status
+    output wire        cap_ahead,
     output wire        cap_valid,
     output wire [31:0] cap_index,
     output wire        frozen
@@ -445,6 +446,7 @@ module sec_adapt_ctl #(
   assign dfe_upd_negative = dfe_upd_negative_reg;
   assign dfe_upd_shift    = dfe_upd_shift_reg;
 
+  assign cap_ahead        = beat_reg[CANCEL_STAGE-1];
   assign cap_valid        = cap_valid_reg;
   assign cap_index        = cap_index_reg;
   assign frozen           = freeze_now;

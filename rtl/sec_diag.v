@@ -1,10 +1,10 @@
 // Echo snapshot capture and its packet. A capture command holds the chosen
 // pair's echo updates, waits for the first group read that lands on FIRST mod
 // 8, and takes one tap from each read after it, four coefficients to a buffer
-// word. The hold has to end right after the decision cycle of the last sample,
-// two cycles before that sample's read arrives, so we predict the sample of
-// each coming decision cycle from the read stream. sec_diag_source sends the
-// packet once the last word is in.
+// word. The hold has to cover the decision cycles of exactly the captured
+// samples, which come two cycles before their reads, so sec_adapt marks each
+// decision cycle one cycle ahead and we count the marks. sec_diag_source sends
+// the packet once the last word is in.
 
 `include "sec_defs.vh"
 
@@ -19,6 +19,7 @@ module sec_diag #(
     input wire [1:0] cfg_capture_pair,
     input wire       cmd_capture,
 
+    input wire                                                           cap_ahead,
     input wire                                                           cap_valid,
     input wire [                                                   31:0] cap_index,
     // The guard bits of the live values are not part of a snapshot
@@ -67,6 +68,11 @@ module sec_diag #(
   // after it, so the search opens SETTLE - 2 cycles after the command.
   localparam SETTLE_LOAD = `SEC_CAPTURE_SETTLE - 3;
 
+  // The first decision cycle after reset is that of sample -31
+  localparam integer FIRST_SAMPLE = -`SEC_FFE_PRE - `SEC_EF_LEAD;
+  localparam [INDEX_W-1:0] FIRST_SAMPLE_INDEX = FIRST_SAMPLE;
+  localparam [2:0] FIRST_SAMPLE_GROUP = FIRST_SAMPLE_INDEX[2:0];
+
   localparam integer TAPS_LAST = ECHO_TAPS - 1;
   localparam integer TAPS_ALL = ECHO_TAPS;
   localparam [FIELD_W-1:0] LAST_TAP = TAPS_LAST[FIELD_W-1:0];
@@ -85,13 +91,12 @@ module sec_diag #(
   reg done_reg;
   reg [PAIRS-1:0] hold_reg;
   reg [PAIRS-1:0] hold_next;
-  reg hold_counting_reg;
-  reg hold_counting_next;
   reg [FIELD_W-1:0] hold_left_reg;
   reg [FIELD_W-1:0] hold_left_next;
+  reg hold_release_reg;
   reg [1:0] settle_reg;
   reg [1:0] settle_next;
-  reg [1:0] start_pipe_reg;
+  reg [2:0] start_pipe_reg;
   reg collect_reg;
   reg collect_next;
   reg [FIELD_W-1:0] collect_left_reg;
@@ -116,9 +121,8 @@ module sec_diag #(
   reg [PAIR_W-1:0] pair_reg;
   reg [INDEX_W-1:0] start_index_reg;
 
-  // Read stream
-  reg prev_valid_reg;
-  reg [INDEX_W-1:0] prev_index_reg;
+  // Group of the sample decided in the next marked cycle
+  reg [2:0] ahead_group_reg;
 
   wire take_command = cmd_capture && (state_reg == ST_IDLE);
   wire last_sent;
@@ -131,15 +135,12 @@ module sec_diag #(
       ((cfg_capture_count > TAPS_FIELD) ? TAPS_FIELD : cfg_capture_count);
 
   // Coming decision cycle
-  // A decision cycle comes two cycles before its read on cap_*. At either
-  // rate, the cycle after t is a decision cycle exactly when t - 1 carried a
-  // read, and its sample is the read of t plus 3 or, in the gap between two
-  // 200 MBd beats, the read of t - 1 plus 2.
-  wire ahead_valid = prev_valid_reg;
-  wire [INDEX_W-1:0] ahead_index = cap_valid ? cap_index + 32'd3 : prev_index_reg + 32'd2;
-
   wire search_open = (state_reg == ST_ARM) && (settle_reg == 2'd0);
-  wire found = search_open && ahead_valid && (ahead_index[2:0] == first_reg[2:0]);
+  wire found = search_open && cap_ahead && (ahead_group_reg == first_reg[2:0]);
+
+  // The marked cycle decides the last held sample
+  wire hold_last = found ? (count_reg == {{(FIELD_W - 1) {1'b0}}, 1'b1}) :
+      (cap_ahead && hold_left_reg == {{(FIELD_W - 1) {1'b0}}, 1'b1});
 
   wire take = collect_reg && cap_valid;
   wire take_last = take && (collect_left_reg == {FIELD_W{1'b0}});
@@ -182,7 +183,6 @@ module sec_diag #(
     state_next = state_reg;
     busy_next = busy_reg;
     hold_next = hold_reg;
-    hold_counting_next = hold_counting_reg;
     hold_left_next = hold_left_reg;
     settle_next = settle_reg;
     collect_next = collect_reg;
@@ -206,7 +206,6 @@ module sec_diag #(
     // First sample found
     if (found) begin
       state_next = ST_CAPTURE;
-      hold_counting_next = 1'b1;
       hold_left_next = count_reg - 1'b1;
       collect_left_next = count_reg - 1'b1;
       slot_next = 2'd0;
@@ -215,14 +214,10 @@ module sec_diag #(
     end
 
     // Hold release after the decision cycle of the last sample
-    if (hold_counting_reg && ahead_valid) begin
-      if (hold_left_reg == {FIELD_W{1'b0}}) begin
-        hold_next = {PAIRS{1'b0}};
-        hold_counting_next = 1'b0;
-      end else begin
-        hold_left_next = hold_left_reg - 1'b1;
-      end
+    if (cap_ahead && hold_left_reg != {FIELD_W{1'b0}}) begin
+      hold_left_next = hold_left_reg - 1'b1;
     end
+    if (hold_release_reg) hold_next = {PAIRS{1'b0}};
 
     // Reads
     if (start_pipe_reg[1]) collect_next = 1'b1;
@@ -256,45 +251,46 @@ module sec_diag #(
       busy_reg <= 1'b0;
       done_reg <= 1'b0;
       hold_reg <= {PAIRS{1'b0}};
-      hold_counting_reg <= 1'b0;
       hold_left_reg <= {FIELD_W{1'b0}};
+      hold_release_reg <= 1'b0;
       settle_reg <= 2'd0;
-      start_pipe_reg <= 2'd0;
+      start_pipe_reg <= 3'd0;
       collect_reg <= 1'b0;
       collect_left_reg <= {FIELD_W{1'b0}};
       slot_reg <= 2'd0;
       coef_valid_reg <= 1'b0;
       write_word_reg <= {WORD_CNT_W{1'b0}};
       send_start_reg <= 1'b0;
-      prev_valid_reg <= 1'b0;
+      ahead_group_reg <= FIRST_SAMPLE_GROUP;
     end else begin
       state_reg <= state_next;
       busy_reg <= busy_next;
       done_reg <= last_sent;
       hold_reg <= hold_next;
-      hold_counting_reg <= hold_counting_next;
       hold_left_reg <= hold_left_next;
+      hold_release_reg <= hold_last;
       settle_reg <= settle_next;
-      start_pipe_reg <= {start_pipe_reg[0], found};
+      start_pipe_reg <= {start_pipe_reg[1:0], found};
       collect_reg <= collect_next;
       collect_left_reg <= collect_left_next;
       slot_reg <= slot_next;
       coef_valid_reg <= take;
       write_word_reg <= write_word_next;
       send_start_reg <= coef_valid_reg && coef_last_reg;
-      prev_valid_reg <= cap_valid;
+      if (cap_ahead) ahead_group_reg <= ahead_group_reg + 3'd1;
     end
   end
 
-  // Settings, read stream and packing data
+  // Settings, first index and packing data
+  // The read in the third cycle after found is that of j0, and its index
+  // goes into the header.
   always @(posedge clk) begin
     if (take_command) begin
       first_reg <= first_effective;
       count_reg <= count_effective;
       pair_reg  <= cfg_capture_pair;
     end
-    if (found) start_index_reg <= ahead_index;
-    if (cap_valid) prev_index_reg <= cap_index;
+    if (start_pipe_reg[2]) start_index_reg <= cap_index;
 
     tap_reg <= tap_next;
     pack_reg <= pack_next;

@@ -197,6 +197,7 @@ module sec_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Capture stream for the diagnostics unit
+  wire cap_ahead;
   wire cap_valid;
   wire [31:0] cap_index;
 
@@ -809,6 +810,7 @@ module sec_top #(
       .dfe_upd_shift    (dfe_upd_shift),
       .dfe_init         (dfe_init),
       .thp_init         (thp_init),
+      .cap_ahead        (cap_ahead),
       .cap_valid        (cap_valid),
       .cap_index        (cap_index),
       .ovf_cancel       (ovf_cancel),
@@ -825,6 +827,7 @@ module sec_top #(
       .cfg_capture_count   (cfg_capture_count),
       .cfg_capture_pair    (cfg_capture_pair),
       .cmd_capture         (cmd_capture),
+      .cap_ahead           (cap_ahead),
       .cap_valid           (cap_valid),
       .cap_index           (cap_index),
       .echo_grp_rd_data    (echo_grp_rd_data),

@@ -5,7 +5,10 @@ module sec_diag_chk (
     input logic       reset,
     input logic [1:0] cfg_capture_pair,
     input logic       cmd_capture,
+    input logic       cap_ahead,
     input logic       cap_valid,
+    input logic [2:0] cap_group,
+    input logic [2:0] ahead_group,
     input logic [3:0] diag_hold,
     input logic       capture_busy,
     input logic       capture_done,
@@ -137,26 +140,41 @@ module sec_diag_chk (
       m_diag_valid && m_diag_endofpacket
   ));
 
+  // Decision marks
+  // A read arrives three cycles after the mark of its decision cycle, and
+  // its sample is in the group that was counted for that mark.
+  a_read_marked :
+  assert property (@(posedge clk) disable iff (reset) $past(
+      !reset, 1
+  ) && $past(
+      !reset, 2
+  ) && $past(
+      !reset, 3
+  ) |-> cap_valid == $past(
+      cap_ahead, 3
+  ));
+  a_read_group :
+  assert property (@(posedge clk) disable iff (reset) cap_valid && $past(
+      cap_ahead, 3
+  ) |-> cap_group == $past(
+      ahead_group, 3
+  ));
+
   // Hold
   // Every read taken into the snapshot was decided under the hold, two cycles
   // before it arrived, and the read after the last one was decided without it.
-  // The hold is placed by the cadence of the reads, so these two checks run
-  // only where the last five cycles carried reads at one of the two rates.
+  // A new command ends the second check, because its own hold may cover the
+  // next read.
   logic after_last;
-  logic [3:0] read_history;
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      after_last   <= 1'b0;
-      read_history <= 4'd0;
+      after_last <= 1'b0;
     end else begin
-      read_history <= {read_history[2:0], cap_valid};
       if (take_last) after_last <= 1'b1;
-      else if (cap_valid) after_last <= 1'b0;
+      else if (cap_valid || cmd_capture) after_last <= 1'b0;
     end
   end
-
-  wire steady = cap_valid && (read_history == 4'b1111 || read_history == 4'b1010);
 
   a_hold_one_pair :
   assert property (@(posedge clk) disable iff (reset) $onehot0(diag_hold));
@@ -181,11 +199,9 @@ module sec_diag_chk (
       diag_hold
   ));
   a_hold_covers_read :
-  assert property (@(posedge clk) disable iff (reset) take && steady |-> $past(
-      diag_hold != 4'd0, 2
-  ));
+  assert property (@(posedge clk) disable iff (reset) take |-> $past(diag_hold != 4'd0, 2));
   a_hold_released :
-  assert property (@(posedge clk) disable iff (reset) after_last && steady |-> $past(
+  assert property (@(posedge clk) disable iff (reset) after_last && cap_valid |-> $past(
       diag_hold == 4'd0, 2
   ));
 
@@ -196,7 +212,10 @@ bind sec_diag sec_diag_chk u_diag_chk (
     .reset               (reset),
     .cfg_capture_pair    (cfg_capture_pair),
     .cmd_capture         (cmd_capture),
+    .cap_ahead           (cap_ahead),
     .cap_valid           (cap_valid),
+    .cap_group           (cap_index[2:0]),
+    .ahead_group         (ahead_group_reg),
     .diag_hold           (diag_hold),
     .capture_busy        (capture_busy),
     .capture_done        (capture_done),

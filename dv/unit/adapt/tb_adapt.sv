@@ -139,6 +139,7 @@ module tb_adapt #(
   logic dut_ffe_hold, dut_ffe_init, dut_dfe_init, dut_thp_init;
   logic dut_ffe_keep;
   logic dut_ffe_drift;
+  logic dut_cap_ahead;
   logic dut_cap_valid;
   logic [31:0] dut_cap_index;
   logic dut_ovf_cancel, dut_ovf_fext, dut_frozen;
@@ -225,6 +226,7 @@ module tb_adapt #(
       .dfe_upd_shift    (dut_dfe_shift),
       .dfe_init         (dut_dfe_init),
       .thp_init         (dut_thp_init),
+      .cap_ahead        (dut_cap_ahead),
       .cap_valid        (dut_cap_valid),
       .cap_index        (dut_cap_index),
       .ovf_cancel       (dut_ovf_cancel),

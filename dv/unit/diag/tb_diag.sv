@@ -17,6 +17,11 @@ module tb_diag #(
   localparam int UPDATE_PERCENT = 75;
   localparam int CAPTURE_CYCLES = 40000;
 
+  // The first decision after reset is that of sample -31, 15 cycles after
+  // the first beat and so at least 15 cycles after reset
+  localparam int FIRST_SAMPLE = -`SEC_FFE_PRE - `SEC_EF_LEAD;
+  localparam int RESET_QUIET = 15;
+
   // Run settings
   string test_name;
   int seed;
@@ -33,6 +38,7 @@ module tb_diag #(
   logic [8:0] cfg_capture_count;
   logic [1:0] cfg_capture_pair;
   logic cmd_capture;
+  logic cap_ahead;
   logic cap_valid;
   logic [31:0] cap_index;
   logic [PAIRS*GROUP*LIVE_W-1:0] echo_grp_rd_data;
@@ -57,6 +63,7 @@ module tb_diag #(
       .cfg_capture_count   (cfg_capture_count),
       .cfg_capture_pair    (cfg_capture_pair),
       .cmd_capture         (cmd_capture),
+      .cap_ahead           (cap_ahead),
       .cap_valid           (cap_valid),
       .cap_index           (cap_index),
       .echo_grp_rd_data    (echo_grp_rd_data),
@@ -101,10 +108,20 @@ module tb_diag #(
   logic [LIVE_W-1:0] land_value[LAND+1][PAIRS][GROUP];
 
   // Sample stream
+  // Decision cycles are planned two cycles ahead, because the DUT is told of
+  // each one in the cycle before it. No decision falls in [gap_start,
+  // gap_end), and at 200 MBd the cadence takes the phase of gap_end.
   int unsigned next_sample;
   bit read_due;
   longint read_cycle;
   int unsigned read_sample;
+  bit planned[4];
+  longint gap_start;
+  longint gap_end;
+  int gap_per_mille;
+  int reset_quiet;
+  longint last_decision;
+  int decisions_in_run;
 
   // Reference of the running capture, from the command to the end of its packet
   bit ref_active;
@@ -137,6 +154,9 @@ module tb_diag #(
   int seen_reset_in_packet;
   int seen_reset_at_last;
   int seen_after_reset;
+  int seen_early_start;
+  int unsigned last_start;
+  int seen_gap_in_hold;
   bit reset_last;
 
   function automatic logic [31:0] coef_symbol(logic [LIVE_W-1:0] live);
@@ -166,7 +186,14 @@ module tb_diag #(
     return data;
   endfunction
 
+  // Plan cycle at, with random gaps when gap_per_mille is set
   function automatic bit decision_cycle(longint at);
+    if (at == gap_end) phase = int'(at % 2);
+    if (at >= gap_end && gap_per_mille > 0 && $urandom % 1000 < gap_per_mille) begin
+      gap_start = at;
+      gap_end   = at + 1 + ((($urandom % 4) == 0) ? $urandom % 80 : $urandom % 21);
+    end
+    if (at >= gap_start && at < gap_end) return 1'b0;
     return (period == 1) || (int'(at % 2) == phase);
   endfunction
 
@@ -193,6 +220,7 @@ module tb_diag #(
                "beat %0d data %h, expected %h", ref_beat, m_diag_data, expected_data(ref_beat)));
         if (ref_beat == last) begin
           packets_checked++;
+          last_start = ref_start;
           seen_empty[m_diag_empty]++;
         end
         ref_beat++;
@@ -220,7 +248,7 @@ module tb_diag #(
     end
 
     // Read presented in this cycle, returned on cap_* in the next
-    if (read_due && read_cycle == longint'(cycle)) begin
+    if (read_due && read_cycle == longint'(cycle) && !reset) begin
       int group;
       group = read_sample % GROUPS;
       cap_valid <= 1'b1;
@@ -267,14 +295,30 @@ module tb_diag #(
       if (ref_first + ref_count > ECHO_TAPS) seen_wrap++;
     end
 
+    // Stream plan, cleared by reset
+    if (reset) begin
+      planned = '{default: 1'b0};
+      gap_start = 0;
+      gap_end = longint'(cycle) + 1 + reset_quiet;
+      next_sample = FIRST_SAMPLE;
+      read_due = 1'b0;
+      decisions_in_run = 0;
+    end else begin
+      planned[(cycle+2)%4] = decision_cycle(longint'(cycle) + 2);
+    end
+    cap_ahead <= !reset && planned[(cycle+2)%4];
+
     // Decision cycle of the next sample
-    decide = decision_cycle(longint'(cycle));
+    decide = !reset && planned[cycle%4];
     if (decide) begin
       int unsigned sample;
       int group;
       sample = next_sample;
       next_sample++;
       group = sample % GROUPS;
+      if (longint'(cycle) - last_decision > period) decisions_in_run = 0;
+      last_decision = longint'(cycle);
+      decisions_in_run++;
 
       // Expected hold, from the first sample whose read comes SETTLE cycles
       // after the command to the last captured sample
@@ -284,9 +328,12 @@ module tb_diag #(
             sample % GROUPS == ref_first % GROUPS) begin
           ref_start_known = 1'b1;
           ref_start = sample;
+          if (decisions_in_run <= 4) seen_early_start++;
         end
         if (ref_start_known && (sample - ref_start) >= ref_count) ref_hold_over = 1'b1;
         else hold_expected[ref_pair] = 1'b1;
+        if (ref_start_known && !ref_hold_over && sample != ref_start && decisions_in_run == 1)
+          seen_gap_in_hold++;
       end
       if (!reset) begin
         hold_checks++;
@@ -393,11 +440,69 @@ module tb_diag #(
     cmd_capture = 1'b0;
   endtask
 
-  task automatic pulse_reset(int length);
+  // The first decision after reset comes quiet cycles after it, at random
+  // when quiet is negative
+  task automatic pulse_reset(int length, int quiet = -1);
+    reset_quiet = (quiet < 0) ? RESET_QUIET + int'($urandom % 40) : quiet;
     reset = 1'b1;
     u_sink.packets_expected = 0;
     repeat (length) @(negedge clk);
     reset = 1'b0;
+  endtask
+
+  // A one-cycle reset, the command delay cycles after it and the first
+  // decision quiet cycles after it, so that j0 can be the first sample
+  task automatic capture_after_reset(int first, int count, int pair, int delay, int quiet);
+    wait_idle();
+    pulse_reset(1, quiet);
+    repeat (delay) @(negedge clk);
+    start_capture(first, count, pair);
+    wait_idle();
+  endtask
+
+  // A gap of length cycles from lead + 2 cycles on, with the command acting
+  // offset cycles after the gap starts (offset from -2 - lead)
+  task automatic capture_in_gap(int first, int count, int pair, int lead, int length, int offset);
+    wait_idle();
+    gap_start = longint'(cycle) + 2 + lead;
+    gap_end   = gap_start + length;
+    repeat (int'(gap_start + offset - longint'(cycle))) @(negedge clk);
+    start_capture(first, count, pair);
+    wait_idle();
+  endtask
+
+  // Stream gaps and silence after reset around the command, then captures
+  // over random gaps
+  task automatic gap_cases();
+    // FIRST mod 8 = 3, first decision 21 cycles after the command, j0 = -29
+    set_ready(0, 30);
+    capture_after_reset(251 % ECHO_TAPS, 9, 1, 3, 24);
+    if (last_start != FIRST_SAMPLE + 2)
+      fail($sformatf("j0 after reset %0d, expected %0d", int'(last_start), FIRST_SAMPLE + 2));
+
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int lead = 0; lead < 12; lead += 2) begin
+        int delay;
+        delay = (lead < RESET_QUIET) ? RESET_QUIET - lead + int'($urandom % 4) : 0;
+        random_ready();
+        capture_after_reset(GROUPS * int'($urandom % (ECHO_TAPS / GROUPS)) + group,
+                            1 + int'($urandom % 24), $urandom % 4, delay, delay + lead);
+      end
+    end
+
+    for (int i = 0; i < 120; i++) begin
+      int lead;
+      int length;
+      lead   = $urandom % 8;
+      length = ($urandom % 4 == 0) ? 22 + int'($urandom % 59) : 2 + int'($urandom % 20);
+      random_ready();
+      capture_in_gap(random_first(), 1 + int'($urandom % 24), $urandom % 4, lead, length,
+                     int'($urandom % (2 + lead + length)) - 2 - lead);
+    end
+
+    gap_per_mille = 20;
+    random_cases(40);
+    gap_per_mille = 0;
   endtask
 
   function automatic int random_first();
@@ -498,7 +603,15 @@ module tb_diag #(
     void'($urandom(seed));
     period = (rate != 0) ? 2 : 1;
     phase = $urandom % 2;
-    next_sample = 32'hFFFF_FFFF - ($urandom % 2000);
+    next_sample = FIRST_SAMPLE;
+    planned = '{default: 1'b0};
+    gap_start = 0;
+    gap_end = 0;
+    gap_per_mille = 0;
+    reset_quiet = RESET_QUIET;
+    last_decision = -100;
+    decisions_in_run = 0;
+    cap_ahead = 1'b0;
     cycle = 0;
     errors = 0;
     packets_checked = 0;
@@ -521,6 +634,8 @@ module tb_diag #(
     seen_reset_in_packet = 0;
     seen_reset_at_last = 0;
     seen_after_reset = 0;
+    seen_early_start = 0;
+    seen_gap_in_hold = 0;
     for (int slot = 0; slot <= LAND; slot++) land_cycle[slot] = -1;
     for (int p = 0; p < PAIRS; p++)
     for (int k = 0; k < ECHO_TAPS; k++) store[p][k] = LIVE_W'($urandom);
@@ -543,6 +658,7 @@ module tb_diag #(
         directed_cases();
         random_cases(10);
       end
+      "gap":   gap_cases();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
@@ -551,7 +667,14 @@ module tb_diag #(
     if (u_sink.errors != 0) fail($sformatf("the ready sink found %0d errors", u_sink.errors));
     if (test_name != "reset" && packets_checked != captures_issued)
       fail($sformatf("%0d packets checked for %0d captures", packets_checked, captures_issued));
-    if (test_name == "reset") begin
+    if (test_name == "gap") begin
+      if (seen_early_start < 20 || seen_gap_in_hold < 5)
+        fail($sformatf(
+             "gap cases missed: %0d starts among the first four, %0d gaps in a hold",
+             seen_early_start,
+             seen_gap_in_hold
+             ));
+    end else if (test_name == "reset") begin
       if (seen_reset_in_hold == 0 || seen_reset_in_packet == 0 || seen_reset_at_last == 0 ||
           seen_after_reset < 20)
         fail($sformatf(
@@ -582,6 +705,12 @@ module tb_diag #(
           "diag_%s: %0d packets, %0d hold checks, empty 0 to 3 ended %0d, %0d, %0d, %0d packets",
           test_name, packets_checked, hold_checks, seen_empty[0], seen_empty[1], seen_empty[2],
           seen_empty[3]);
+      if (test_name == "gap")
+        $display(
+            "diag_gap: j0 among the first four of a run %0d times, %0d gaps in a hold",
+            seen_early_start,
+            seen_gap_in_hold
+        );
       $display("PASS");
       $finish;
     end else begin

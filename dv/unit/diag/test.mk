@@ -8,7 +8,7 @@ DIAG_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Irtl -Wno-lint -Wn
 DIAG_RUN   := +verilator+rand+reset+2
 
 TESTS += diag_lint diag_unit_400 diag_unit_200 diag_reset_400 diag_reset_200
-TESTS += diag_full_400 diag_full_200
+TESTS += diag_full_400 diag_full_200 diag_gap_400 diag_gap_200
 
 .PHONY: test-diag_lint
 test-diag_lint:
@@ -45,3 +45,5 @@ $(eval $(call diag_test,diag_reset_400,small,reset,0,33))
 $(eval $(call diag_test,diag_reset_200,small,reset,1,34))
 $(eval $(call diag_test,diag_full_400,full,full,0,35))
 $(eval $(call diag_test,diag_full_200,full,full,1,36))
+$(eval $(call diag_test,diag_gap_400,small,gap,0,37))
+$(eval $(call diag_test,diag_gap_200,small,gap,1,38))
