@@ -821,8 +821,16 @@ swap ends in cycle ``T0(S) + SEC_TXDAC_LAT`` as above, with
 high holds for it too, so adaptation is frozen for those few cycles. A
 window write judged before the swap starts, in ``T0(L)`` or earlier, is
 written unless it is refused, even when it takes effect after ``T0(L) + 1``.
-This keeps the swap's sole use of storage, because it exchanges only the
-precoder banks, and their shadow window refuses writes while it is armed.
+A receive window write reaches a bank that this swap leaves alone. The
+shadow precoder window refuses writes while the swap is armed, so a write
+to it is judged before the ``ARM`` and takes effect in ``T0(L) + 1`` at the
+latest. The swap takes such a write at both rates, so the live word holds
+the written value afterwards and the shadow word reads what was live. For
+example, with the shadow word at ``0x2D15`` reading ``0x001B0`` and its
+live word ``0x00000``, a write of ``0x1F092`` to ``0x2D15`` taken in
+``T0(L) - 2`` and the ``ARM`` taken in ``T0(L) - 1`` leave the live word
+reading ``0x1F092`` and the shadow word ``0x00000``, and ``v_p(S)`` is
+precoded with ``0x1F092``.
 
 Start-up sequence
 -----------------
@@ -1195,8 +1203,8 @@ for want of ``PARTNER_ARMED``, and both train again from INIT.
 
 ``CMD.ARM`` judged in cycle w (see `Management port`_) and accepted sets
 ``STATUS.PRECODER_ARMED`` from w + 1. The armed swap takes the shadow
-precoder bank as it stands when the swap starts, and while it is armed the
-shadow precoder window refuses writes. ``PRECODER_ARMED`` is cleared at the
+precoder bank with every write to it that was accepted, and while it is
+armed the shadow precoder window refuses writes. ``PRECODER_ARMED`` is cleared at the
 end of every cycle in which the state is INIT or IDLE, so a retrain, a rate
 change, a HALT or a failed check cancels an armed swap that has not started,
 and at the end of cycle ``T0(L)`` when the swap starts.
@@ -3361,6 +3369,9 @@ Where requests meet
    * - ``ARM`` and the last beat of EXCHANGE
      - an ``ARM`` judged in cycle ``T0(L)`` or later is too late, the
        exchange fails and training restarts
+   * - shadow precoder write judged before ``ARM`` and the armed swap
+     - the swap takes the write at both rates, also when it takes effect in
+       ``T0(L) + 1``
    * - capture and the armed precoder swap
      - a ``CAPTURE`` judged in ``T0(L)`` or earlier runs even if it acts
        once the swap has started, and a capture that runs when the swap
@@ -3460,9 +3471,11 @@ On ``coef_rd_*`` the bank bit is 0 for the live window and 1 for the shadow
 window. A read presented on ``coef_rd_*`` in cycle c returns the word as it
 stands at the end of cycle c, so a live word includes an update or hold
 enabled in cycle c and none enabled later. A shadow write presented in
-cycle t lands at the end of cycle t in sec_ffe and sec_fext and at the end
-of cycle t + 1 in the cancellers and sec_slicer, so it is seen by every read
-presented in cycle t + 1 or later. sec_csr never presents a read and a write
+cycle t lands at the end of cycle t in sec_ffe, sec_fext and sec_txhist and
+at the end of cycle t + 1 in the cancellers and sec_slicer, so it is seen by
+every read presented in cycle t + 1 or later. sec_txhist exchanges its
+precoder banks at the end of the ``swap_mark`` cycle, so a precoder write
+presented in an earlier cycle is taken by the swap. sec_csr never presents a read and a write
 of the same word in one cycle. Every filter unit finds the wavefront by
 counting its own beats from ``swap_mark`` and takes the rate from
 ``CTRL.RATE`` in the cycle of ``swap_mark``. sec_slicer reads the lag 3 and 4

@@ -110,8 +110,10 @@ Unit tests
    * - sec_thp (THP build)
      - precoder with wraps at peak amplitude, swaps at one symbol, INIT and
        reset from unknown state, gaps at 400 MBd and double beats at 200 MBd
-       (``thp_precoder_gap_400``, ``thp_precoder_double_200``); modulo
-       slicer at every fold boundary; FEXT on unfolded decisions
+       (``thp_precoder_gap_400``, ``thp_precoder_double_200``), a shadow
+       write in the cycle before each swap mark, which the swap takes
+       (``thp_precoder_swap_write_400``, ``thp_precoder_swap_write_200``);
+       modulo slicer at every fold boundary; FEXT on unfolded decisions
      - in place
 
    * - dithered steps
@@ -220,7 +222,8 @@ in ``_400`` or ``_200`` give the rate, and ``_lint`` runs Verilator
    * - sec_thp and the THP build's slicer and FEXT
      - thp_lint, thp_ref, thp_precoder_random_{400,200},
        thp_precoder_peak_{400,200}, thp_precoder_gap_400,
-       thp_precoder_double_200, thp_precoder_full_400,
+       thp_precoder_double_200, thp_precoder_swap_write_{400,200},
+       thp_precoder_full_400,
        thp_precoder_layout_{400,200}, thp_precoder_x_{400,200},
        thp_modulo_{400,200}, thp_modulo_pam2_{400,200}, thp_fext_{400,200},
        thp_fext_small_200, thp_train_fb_{400,200}, thp_train_fb_gears_400,

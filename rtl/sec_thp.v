@@ -125,16 +125,13 @@ module sec_thp #(
   wire exchange = swap_mark && (swap_class == `SEC_SWAP_TX || swap_class == `SEC_SWAP_BOTH);
 
   // Coefficient bus
-  // A write lands one cycle after it is presented. A read is decoded, then
-  // muxed inside each pair, then muxed across pairs.
+  // A write lands at the end of the cycle it is presented, so one presented
+  // before a swap mark is in the shadow bank that the swap takes. A read is
+  // decoded, then muxed inside each pair, then muxed across pairs.
   wire [7:0] write_place = locate(coef_wr_addr);
   wire [7:0] read_place = locate(coef_rd_addr);
+  wire write_hit = coef_wr_valid & write_place[7];
 
-  reg wr_valid_reg;
-  reg [1:0] wr_pair_reg;
-  reg [TAP_W-1:0] wr_tap_reg;
-  reg [COEF_W-1:0] wr_data_reg;
-  reg [2:0] wr_mask_reg;
   reg rd_hit_reg;
   reg rd_bank_reg;
   reg [1:0] rd_pair_reg;
@@ -151,12 +148,10 @@ module sec_thp #(
 
   always @(posedge clk) begin
     if (reset) begin
-      wr_valid_reg <= 1'b0;
       rd_hit_reg   <= 1'b0;
       rd_hit2_reg  <= 1'b0;
       coef_rd_data <= {COEF_W{1'b0}};
     end else begin
-      wr_valid_reg <= coef_wr_valid & write_place[7];
       rd_hit_reg   <= coef_rd_valid & read_place[7];
       rd_hit2_reg  <= rd_hit_reg;
       coef_rd_data <= coef_rd_next;
@@ -164,10 +159,6 @@ module sec_thp #(
   end
 
   always @(posedge clk) begin
-    wr_pair_reg  <= write_place[6:5];
-    wr_tap_reg   <= write_place[TAP_W-1:0];
-    wr_data_reg  <= coef_wr_data;
-    wr_mask_reg  <= coef_wr_mask;
     rd_bank_reg  <= coef_rd_bank;
     rd_pair_reg  <= read_place[6:5];
     rd_tap_reg   <= read_place[TAP_W-1:0];
@@ -208,13 +199,13 @@ module sec_thp #(
         shadow_next = shadow_reg;
         for (t = 0; t < TAPS; t = t + 1) begin
           written = shadow_reg[t*COEF_W+:COEF_W];
-          if (wr_mask_reg[0]) written[7:0] = wr_data_reg[7:0];
-          if (wr_mask_reg[1]) written[15:8] = wr_data_reg[15:8];
-          if (wr_mask_reg[2]) written[COEF_W-1:16] = wr_data_reg[COEF_W-1:16];
+          if (coef_wr_mask[0]) written[7:0] = coef_wr_data[7:0];
+          if (coef_wr_mask[1]) written[15:8] = coef_wr_data[15:8];
+          if (coef_wr_mask[2]) written[COEF_W-1:16] = coef_wr_data[COEF_W-1:16];
           if (thp_init) live_next[t*COEF_W+:COEF_W] = {COEF_W{1'b0}};
           else if (exchange) live_next[t*COEF_W+:COEF_W] = shadow_reg[t*COEF_W+:COEF_W];
           if (exchange) shadow_next[t*COEF_W+:COEF_W] = live_reg[t*COEF_W+:COEF_W];
-          else if (wr_valid_reg && wr_pair_reg == g && wr_tap_reg == t[TAP_W-1:0])
+          else if (write_hit && write_place[6:5] == g && write_place[TAP_W-1:0] == t[TAP_W-1:0])
             shadow_next[t*COEF_W+:COEF_W] = written;
         end
       end

@@ -373,13 +373,18 @@ module sec_csr_chk #(
   a_class_named :
   assert property (@(posedge clk) disable iff (reset) swap_pending |-> swap_class != 2'd0);
 
-  // No shadow write judged while a swap runs reaches storage. A write judged
-  // before the swap started still lands in its first cycles, three cycles
-  // after it was judged: the beats ahead of the CMD beat, and at TRACK entry
-  // any window write up to T0(L), because the armed precoder swap starts with
-  // no CMD beat behind them. That swap exchanges only the precoder banks.
+  // No shadow write judged while a swap runs reaches storage, even once the
+  // swap has ended. A write judged before the swap started still lands in
+  // its first cycles, three cycles after it was judged: the beats ahead of
+  // the CMD beat, and at TRACK entry any window write up to T0(L), because
+  // the armed precoder swap starts with no CMD beat behind them. sec_thp
+  // stores a write in the cycle it arrives, and a precoder write must arrive
+  // before the mark of a precoder swap. In the mark cycle the exchange
+  // drops it, and later it would land in a bank already exchanged.
   logic swap_armed;
   logic write_precoder;
+  logic precoder_mark;
+  logic precoder_marked;
 
   always_ff @(posedge clk) begin
     if (reset) swap_armed <= 1'b0;
@@ -387,13 +392,21 @@ module sec_csr_chk #(
     else if (!swap_pending) swap_armed <= 1'b0;
   end
 
+  assign precoder_mark = swap_mark && (swap_class == `SEC_SWAP_TX || swap_class == `SEC_SWAP_BOTH);
+
+  always_ff @(posedge clk) begin
+    if (reset) precoder_marked <= 1'b0;
+    else if (precoder_mark) precoder_marked <= 1'b1;
+    else if (!swap_pending) precoder_marked <= 1'b0;
+  end
+
   assign write_precoder = coef_wr_addr >= `SEC_OFS_THP &&
       coef_wr_addr < `SEC_OFS_THP + `SEC_PAIRS * `SEC_THP_TAPS;
 
   a_no_write_in_swap :
-  assert property (@(posedge clk) disable iff (reset) swap_pending && coef_wr_valid |-> !$past(
+  assert property (@(posedge clk) disable iff (reset) coef_wr_valid |-> !$past(
       swap_pending, 3
-  ) && !(swap_armed && write_precoder));
+  ) && !(write_precoder && (precoder_mark || precoder_marked)));
 
   // Commands act three cycles after they are judged, a deferred START as
   // the swap ends. Two commands judged back to back pulse back to back.

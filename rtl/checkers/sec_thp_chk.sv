@@ -9,7 +9,7 @@ module sec_thp_chk (
     input logic                             sym_quiet,
     input logic                             thp_init,
     input logic                             exchange,
-    input logic                             wr_valid_reg,
+    input logic                             write_hit,
     input logic                             coef_rd_valid,
     input logic [          `SEC_COEF_W-1:0] coef_rd_data,
     input logic                             thp_valid,
@@ -43,7 +43,7 @@ module sec_thp_chk (
   assert property (@(posedge clk) disable iff (reset) exchange |-> !thp_init);
 
   a_no_write_in_exchange :
-  assert property (@(posedge clk) disable iff (reset) exchange |-> !wr_valid_reg);
+  assert property (@(posedge clk) disable iff (reset) exchange |-> !write_hit);
 
   // Nothing is driven on the bus without a read RD_LAT cycles earlier
   a_read_idle :
@@ -60,7 +60,7 @@ bind sec_thp sec_thp_chk u_thp_chk (
     .sym_quiet    (sym_quiet),
     .thp_init     (thp_init),
     .exchange     (exchange),
-    .wr_valid_reg (wr_valid_reg),
+    .write_hit    (write_hit),
     .coef_rd_valid(coef_rd_valid),
     .coef_rd_data (coef_rd_data),
     .thp_valid    (thp_valid),

@@ -23,13 +23,15 @@ TRAFFIC_SCALE = 3
 CHECK_DAC_VALID, CHECK_DAC, CHECK_TXH_VALID, CHECK_TXH, CHECK_RGR, CHECK_READ = 1, 2, 4, 8, 16, 32
 
 CASES = {
-    # name: rate, scale, cadence
-    "random_400": (0, "moderate", "regular"),
-    "random_200": (1, "moderate", "regular"),
-    "peak_400": (0, "peak", "regular"),
-    "peak_200": (1, "peak", "regular"),
-    "gap_400": (0, "moderate", "gaps"),
-    "double_200": (1, "moderate", "doubles"),
+    # name: rate, scale, cadence, a shadow write right before each swap mark
+    "random_400": (0, "moderate", "regular", False),
+    "random_200": (1, "moderate", "regular", False),
+    "peak_400": (0, "peak", "regular", False),
+    "peak_200": (1, "peak", "regular", False),
+    "gap_400": (0, "moderate", "gaps", False),
+    "double_200": (1, "moderate", "doubles", False),
+    "swap_write_400": (0, "moderate", "regular", True),
+    "swap_write_200": (1, "moderate", "regular", True),
 }
 
 # Cadence breaks, per block of cycles: gaps of one to three cycles at 400 MBd,
@@ -48,7 +50,7 @@ def hexfield(values, width):
 class Case:
 
     def __init__(self, name, echo_taps, next_taps, seed, align_bits=ALIGN_W, lag_bits=6):
-        self.rate, self.scale, self.cadence = CASES[name]
+        self.rate, self.scale, self.cadence, self.swap_writes = CASES[name]
         self.step = 2 if self.rate else 1
         self.seed = seed
         self.breaks = {}
@@ -126,9 +128,16 @@ class Case:
         return cycle
 
     def swap(self, cycle, swap_class):
-        """Mark in T0(S) + 1 for the first beat S at or after cycle."""
+        """Mark in T0(S) + 1 for the first beat S at or after cycle.
+
+        The latest shadow write that the swap may take is presented in the
+        cycle before the mark, which is where the swap_write cases put one."""
         beat = self.next_beat(cycle)
         self.marks[beat + 1] = swap_class
+        if self.swap_writes:
+            address = OFS_THP + self.rng.randrange(PAIRS * THP_TAPS)
+            mask = self.rng.choice([0b111, 0b111, 0b111, 0b011, 0b100])
+            self.writes[beat] = (address, self.rng.randrange(1 << COEF_W), mask)
         return beat + 1
 
     def quiet_run(self, cycle, length):
@@ -160,6 +169,8 @@ class Case:
         self.resets.update(range(start, start + (2 if self.rate else 3)))
         if self.inits & set(self.marks):
             sys.exit("an initialization meets a swap")
+        if set(self.writes) & set(self.marks):
+            sys.exit("a shadow write meets a swap mark")
         cycle = start + 200 * step
         cycle = self.swap(cycle, SWAP_BOTH) + 60 * step
         self.traffic_end = cycle
@@ -234,13 +245,13 @@ class Case:
                     segment["values"][m] = self.precode_beat(segment, m, levels[c - 2],
                                                              live, tails[c - 2])
 
-            # End of cycle: initialization, exchange, write landing
+            # End of cycle: initialization, exchange, the write presented in it
             if c in self.inits and not exchange:
                 live = [[0] * THP_TAPS for _ in range(PAIRS)]
             if exchange:
                 live, shadow = shadow, live
-            if c - 1 in self.writes:
-                address, data, mask = self.writes[c - 1]
+            if c in self.writes:
+                address, data, mask = self.writes[c]
                 offset = address - OFS_THP
                 if 0 <= offset < PAIRS * THP_TAPS:
                     pair, tap = divmod(offset, THP_TAPS)

@@ -7,7 +7,8 @@ THP_TX_RTL  := rtl/sec_txhist.v rtl/sec_thp.v rtl/sec_thp_csa.v rtl/checkers/sec
 THP_PY      := dv/unit/thp/thp_ref.py dv/unit/thp/precoder_case.py dv/model/params.py
 THP_RAND    := +verilator+rand+reset+2
 THP_REBUILD_RTL := rtl/sec_fext_rebuild.v rtl/sec_thp_csa.v rtl/checkers/sec_fext_rebuild_chk.sv
-THP_PRECODER_CASES := random_400 random_200 peak_400 peak_200 gap_400 double_200
+THP_PRECODER_CASES := random_400 random_200 peak_400 peak_200 gap_400 double_200 \
+                      swap_write_400 swap_write_200
 
 # Builds whose runs take seconds are compiled without C++ optimization. The
 # reduced precoder, layout, rebuild and wired builds keep it, because their
@@ -72,6 +73,10 @@ $(eval $(call THP_PRECODER_TEST,peak_200,54))
 # Gaps at 400 MBd and double beats at 200 MBd, words only
 $(eval $(call THP_PRECODER_TEST,gap_400,58,+words_only))
 $(eval $(call THP_PRECODER_TEST,double_200,59,+words_only))
+
+# A shadow write presented in the cycle before each swap mark, which the swap takes
+$(eval $(call THP_PRECODER_TEST,swap_write_400,49))
+$(eval $(call THP_PRECODER_TEST,swap_write_200,60))
 
 .PHONY: test-thp_precoder_full_400
 test-thp_precoder_full_400: $(THP_DIR)/precoder_full/Vtb_precoder $(THP_PY)

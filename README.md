@@ -847,10 +847,3 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - The first decisions after `reset` come from unreset chain registers, so
   the model compares values only from `SEC_FLUSH` on, as the specification
   allows.
-- A precoder shadow write judged just before a `CMD.ARM` acts in the cycle
-  the armed swap starts, which the specification both allows (the write is
-  judged before the swap) and forbids (the swap has sole use of the
-  storage it exchanges). `a_no_write_in_swap` (sec_csr_chk) fires on it.
-  No test reaches the case. A window write judged while a swap is pending
-  but acting after `SWAP_PENDING` falls, which the specification refuses,
-  is outside that checker's window.
