@@ -272,6 +272,14 @@ Top-level tests
    * - top_random_init
      - a run from random initial state matches the model from ``SEC_FLUSH``
      - in place
+   * - top_random_init_irq, top_thp_random_init_irq, each also with
+       ``_seed2`` and ``_seed3``
+     - random power-up state at three seeds in each build, every interrupt
+       cause enabled before the first beat and a set that saturates nothing:
+       ``IRQ_STATUS`` and ``IRQ_ENABLE`` read 0 after reset, ``IRQ_STATUS``
+       stays 0 through and past ``SEC_FLUSH``, ``irq`` rises only for
+       ``SWAP_DONE``, and the trace matches the model
+     - in place
    * - top_regs
      - every register's reset value and access type
      - in place

@@ -415,14 +415,26 @@ endtask
 
 // Power-up values in the chains must raise no overflow. Every cause is
 // enabled before the first beat, and the set cannot saturate anything: zero
-// cancellers and DFE with an FFE main tap of 1/4, which maps the ADC range
-// onto the soft value range.
+// cancellers, DFE and precoder with an FFE main tap of 1/4, which maps the
+// ADC range onto the soft value range. In the THP build the far end precodes
+// with the cable's partner set. Its modulo slicer folds a y of at most 128
+// levels to a soft value of at most 64, because k stops at 2.
 task automatic test_random_init_irq(string name);
   logic [31:0] status;
   test_begin({name, ".trace"});
+
+  // Reset values over the power-up contents
+  mm_check(`SEC_REG_IRQ_STATUS, 32'h0);
+  mm_check(`SEC_REG_IRQ_ENABLE, 32'h0);
+  if (irq !== 1'b0) fail("irq not low after reset");
+
   set_rate(400);
   line_load("mid", 400);
   u_far.mode = u_far.FAR_PAM16;
+  if (THP != 0) begin
+    u_far.load_precoder($sformatf("%s/partner_thp_mid_400.txt", cases_dir));
+    u_far.precode = 1'b1;
+  end
   mm_write(`SEC_REG_CTRL, ctrl_value(400));
 
   coef_set_identity();
@@ -431,11 +443,23 @@ task automatic test_random_init_irq(string name);
   coef_set_load();
 
   mm_write(`SEC_REG_IRQ_ENABLE, IRQ_ALL);
-  first_swap();
-  wait_beats(FLUSH + 200);
+  mm_check(`SEC_REG_IRQ_ENABLE, IRQ_ALL);
 
-  mm_read(`SEC_REG_IRQ_STATUS, status);
-  if (status != 0) fail($sformatf("IRQ_STATUS %s without a saturation", irq_bits_text(status)));
+  // Both classes in the THP build, so no beat sees a power-up precoder tap
+  swap_request(THP != 0 ? `SEC_SWAP_BOTH : `SEC_SWAP_RX);
+  stream_start();
+  swap_wait_done();
+  coef_set_verify(`SEC_LIVE_BASE, "live window after the swap");
+
+  // Through the flush and well past it
+  for (int reading = 0; reading < 12; reading++) begin
+    wait_beats(128);
+    mm_read(`SEC_REG_IRQ_STATUS, status);
+    if (status != 0)
+      fail($sformatf("IRQ_STATUS %s without a saturation, %0d beats in", irq_bits_text(status),
+                     u_sample_source.beats));
+  end
+
   if (irq !== 1'b0) fail("irq high after SWAP_DONE was cleared");
   if (irq_rises.size() != 1)
     fail($sformatf("irq rose %0d times, expected once for SWAP_DONE", irq_rises.size()));
@@ -737,13 +761,25 @@ task automatic retrain_mse_check(string what, real bound);
   end
 endtask
 
+// Name, or name with _seed<n>, where make picks the seed from the suffix
+function automatic bit name_or_seed(string name, string base);
+  int length = base.len();
+  if (name == base) return 1'b1;
+  return name.len() > length + 5 && name.substr(0, length + 4) == {base, "_seed"};
+endfunction
+
+// One call site for both builds and every seed, because each call is inlined
+function automatic bit random_init_irq_name(string name);
+  return name_or_seed(name, "top_random_init_irq") || name_or_seed(name, "top_thp_random_init_irq");
+endfunction
+
 task automatic run_irq_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
     name == "top_irq_events": test_irq_events(name);
     name == "top_irq_overflow": test_irq_overflow(name);
     name == "top_irq_timing": test_irq_timing(name);
-    name == "top_random_init_irq": test_random_init_irq(name);
+    random_init_irq_name(name): test_random_init_irq(name);
     name == "top_counters": test_counters(name);
     name == "top_bad_set_retrain": test_bad_set_retrain(name);
     default: found = 1'b0;

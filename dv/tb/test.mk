@@ -4,6 +4,7 @@ TOP_TESTS := top_frozen_short_400 top_frozen_short_200 top_frozen_mid_400 top_fr
              top_frozen_long_400 top_frozen_long_200 top_frozen_mid_400_full \
              top_impulse_400 top_impulse_200 top_impulse_400_full \
              top_swap_400 top_swap_200 top_reset_mid top_reset_req top_random_init top_random_init_irq \
+             top_random_init_irq_seed2 top_random_init_irq_seed3 \
              top_regs top_cadence_irq top_gap_400 top_pending_writes \
              top_adapt_400 top_adapt_200 top_adapt_400_full top_filtered_error \
              top_clip_adapt top_clip_swap top_swap_adapt_400 top_swap_adapt_200 top_train_short
@@ -36,7 +37,9 @@ $(eval $(call tb_build,full,$(TB_QUICK)))
 
 # Simulation, then the model check of the trace it wrote
 tb_size = $(if $(filter %_full,$(1)),full,small)
-tb_extra = $(if $(filter top_random_init top_random_init_irq,$(1)),+verilator+rand+reset+2)
+tb_extra = $(if $(filter top_random_init top_random_init_irq%,$(1)),+verilator+rand+reset+2)
+# Seed 1 unless the name ends in _seed<n>
+run_seed = $(or $(patsubst seed%,%,$(filter seed%,$(subst _, ,$(1)))),1)
 
 .PHONY: $(addprefix test-,$(TOP_TESTS))
 $(addprefix test-,$(TOP_TESTS)): test-%: | $(TB_OUT)
@@ -44,7 +47,7 @@ $(addprefix test-,$(TOP_TESTS)): test-%: | $(TB_OUT)
 	    $(MAKE) --no-print-directory $(TB_OUT)/$(call tb_size,$*)/Vsec_tb
 	@rm -f $(TB_OUT)/$*.trace
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call tb_size,$*)/Vsec_tb +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call tb_extra,$*) $(TB_ARGS)
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+$(call run_seed,$*) $(call tb_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
 

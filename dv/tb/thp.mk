@@ -4,6 +4,7 @@ TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_froze
                  top_thp_frozen_mid_200 top_thp_frozen_long_400 top_thp_frozen_long_200 \
                  top_thp_frozen_mid_400_full \
                  top_thp_impulse_400 top_thp_impulse_200 top_thp_wrap top_thp_random_init \
+                 top_thp_random_init_irq top_thp_random_init_irq_seed2 top_thp_random_init_irq_seed3 \
                  top_thp_swap_precoder top_thp_armed_swap_meet top_thp_fext_wrap top_thp_startup_mid_400 top_thp_fext_track \
                  top_thp_fext_track_long top_thp_track_ppm top_thp_track_phase_step top_thp_track_fast_2500_400 \
                  top_thp_clip_adapt top_thp_clip_swap top_thp_bad_set_retrain top_thp_counters \
@@ -34,7 +35,7 @@ thp_size = $(if $(filter %_full,$(1)),thp_full,thp_small)
 # python3 -m dv.model.retrain_bound --cases "THP bad-set retrain, 400 MBd"
 THP_RETRAIN_MSE := 0.0568
 
-thp_extra = $(if $(filter top_thp_random_init,$(1)),+verilator+rand+reset+2) \
+thp_extra = $(if $(filter top_thp_random_init top_thp_random_init_irq%,$(1)),+verilator+rand+reset+2) \
             $(if $(filter top_thp_bad_set_retrain,$(1)),+retrain_mse=$(THP_RETRAIN_MSE))
 
 .PHONY: $(addprefix test-,$(TOP_TESTS_THP))
@@ -43,7 +44,7 @@ $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	    $(MAKE) --no-print-directory $(TB_OUT)/$(call thp_size,$*)/Vsec_tb
 	@rm -f $(TB_OUT)/$*.trace $(TB_OUT)/$*.far
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call thp_size,$*)/Vsec_tb +test=$* \
-	    +cases=$(abspath dv/tests/cases) +verilator+seed+1 $(call thp_extra,$*) $(TB_ARGS)
+	    +cases=$(abspath dv/tests/cases) +verilator+seed+$(call run_seed,$*) $(call thp_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
 	$(if $(filter top_thp_fext_wrap,$*),$(PYTHON) -m dv.model.thp_folded $(TB_OUT)/$*.trace)

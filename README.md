@@ -334,7 +334,7 @@ specification.
 | Both builds, mid cable, 400 MBd: after a clean start-up the slave, then the master, alone ends TRACK on its MSE count (`MSE_DIV_THRESH` 0), and the testbench's PCS takes the partner along with `CMD.START` | the partner shows INIT five cycles after the requester in every round, with no `retrain_req`, `DIVERGE` or `TRAIN_FAIL` of its own, both ports back in TRACK about 246,000 beats after each restart (THP build: about 254,000, both leave EXCHANGE five cycles apart, each with the other's set live), the slave locked 158 beats into TRACK, no wrong decision on any pair over the last 2,048 beats but 2 of 2,048 on one slave pair after the DFE build's first restart, both traces exact against the model | `make test` (`top_link_alone`, `top_link_thp_alone`) |
 | Cancellation of echo and NEXT by the live sets of the same two ports, read over MM 50,000 to 78,160 beats into TRACK (beats 296,281 to 324,441), against the cable model's responses | master 42.2, 42.1, 43.4 and 43.9 dB, slave 40.5, 41.5, 41.6 and 43.1 dB (target 45 dB; the bit-accurate model's master start-up on this case reaches 41.5 to 42.2 dB at 300,000 symbols and 43.6 to 44.8 at 400,000), no wrong decision 37,500 to 50,000 beats into TRACK, both traces and every read exact against the model | `make startup-rtl-full` (failing) |
 | Every `IRQ_STATUS` source raised by its own event and cleared, `irq` following `IRQ_ENABLE` | all 17 sources of the DFE build | `make test` (`top_irq_events`, `top_irq_overflow`, `top_irq_timing`) |
-| Random power-up values in every register, every cause enabled from the first beat, zero cancellers and DFE with an FFE main tap of 1/4, mid cable, 400 MBd, past `SEC_FLUSH` | `IRQ_STATUS` 0 and `irq` low apart from `SWAP_DONE`, both exact against the model | `make test` (`top_random_init_irq`) |
+| Random power-up values in every register at Verilator seeds 1 to 3, both builds at 64 echo and 32 NEXT taps, every cause enabled from the first beat, zero cancellers, DFE and precoder with an FFE main tap of 1/4, mid cable (in the THP build with the partner precoding), 400 MBd, 1,536 beats | `IRQ_STATUS` and `IRQ_ENABLE` 0 after reset, `IRQ_STATUS` 0 at each of 12 reads through and past `SEC_FLUSH`, `irq` rising once, for `SWAP_DONE`, decisions, line-driver words, `irq` and reads exact against the model | `make test` (`top_random_init_irq`, `top_random_init_irq_seed2`, `top_random_init_irq_seed3`, `top_thp_random_init_irq`, `top_thp_random_init_irq_seed2`, `top_thp_random_init_irq_seed3`) |
 | Timing loop at 100 ppm with a fading postcursor, unit closed loop, 400 MBd | lock after 7,698 symbols (bound 12,000) | `make test` (`timing_acquire_400`) |
 | The same with the live first-precursor hold, which holds back the proportional step in EQUALIZE until the eye has been open for 4,096 decisions in a row while the integral term takes the frequency | lock after 12,767 symbols at 400 MBd, 12,408 at 200 MBd (bound 16,096) | `make test` (`timing_settle_400`, `timing_settle_200`) |
 | Timing loop at 100 ppm, unit closed loop | lock 10,445 symbols after the loop starts at 400 MBd (0.37 codes rms), 7,059 at 200 MBd (0.44 codes rms), against bounds of 12,000 symbols and 2 codes rms | `make test` (`timing_drift_400`, `timing_drift_200`) |
