@@ -469,7 +469,7 @@ DFE, FEXT and slicer (DFE build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``â_q(n)`` is the level of decision n of pair q (0 before the first
-decision after reset)::
+decision after reset, and for a decision held after reset, see `Latency`_)::
 
     dfe_p(n)  = sum_{k=1}^{24} B_p[k-1] * â_p(n - k)
     fext_p(n) = sum_{q != p} sum_{l=2}^{17} X_pq[l-2] * â_q(n - l)
@@ -481,7 +481,10 @@ and TRACK, PAM2 in EQUALIZE)::
     PAM16: index = clamp((z >>> 15) + 8, 0, 15)
     PAM2:  index = 12 if z >= 0 else 3           (levels +9 and -9)
     soft   = sat16((z + 2^5) >>> 6)               (Q8.8)
-    e      = sat16(soft - a * 2^8)                (Q8.8)
+    e      = sat16(soft - â * 2^8)                (Q8.8)
+
+Here â is the level a of the index, except for a held decision, whose â is 0
+and whose error is therefore its soft value.
 
 A build must have ``SEC_ECHO_TAPS + SEC_SWAP_LEAD + SEC_FFE_PRE - 1`` at
 least ``SEC_DFE_TAPS``, which every useful size meets.
@@ -497,7 +500,7 @@ The THP build has no DFE. The partner's precoder has already taken the
 postcursors off modulo 32, so after the FFE we see the unfolded sequence
 ``u = a + 32 * k`` plus noise, and the slicer folds it back into the PAM16
 range. ``u_q(n)`` is the unfolded decision n of pair q (0 before the first
-decision after reset)::
+decision after reset, and for a decision held after reset, see `Latency`_)::
 
     fext_p(n) = sum_{q != p} sum_{l=2}^{17} X_pq[l-2] * u_q(n - l)
     z_p(n)    = y_p(n) - fext_p(n)                     (Q16.14, exact)
@@ -764,6 +767,19 @@ of the reset table above.
 Decisions whose index is below ``SEC_FLUSH`` (``SEC_ECHO_TAPS`` + 192, 512
 at full size) after ``reset`` are computed from unreset chain registers and
 need not match the model. From ``SEC_FLUSH`` on they match exactly.
+
+The slicer holds every decision whose index is below ``SEC_FLUSH - L``
+after ``reset``, where L is the longest lag of its feedback terms, the
+larger of ``SEC_DFE_TAPS`` (``SEC_THP_TAPS`` in the THP build) and
+``SEC_FEXT_TAPS + 1``. L is 24 at full size, so decisions 0 to 487 are
+held. A held decision shows its index and soft value on ``m_decision`` as
+usual, but its level enters every DFE, FEXT and training feedback term as 0
+(``dec_level`` carries 0), and in the DFE build its error is taken against
+level 0. The MSE average takes that error in IDLE. We hold these decisions
+because they are sliced from unreset chain registers, and in gate-level
+simulation a power-up value that reached the feedback loops would stay
+there, since a zero coefficient times an unknown level is unknown. No term
+of a decision from ``SEC_FLUSH`` on reaches back to a held one.
 
 Coefficient banks and the swap
 ------------------------------

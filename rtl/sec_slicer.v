@@ -14,6 +14,7 @@
 module sec_slicer #(
     parameter THP       = 0,
     parameter DFE_TAPS  = `SEC_DFE_TAPS,
+    parameter FEXT_TAPS = `SEC_FEXT_TAPS,
     parameter SWAP_SPAN = `SEC_ECHO_TAPS + `SEC_SWAP_LEAD,
     parameter FLUSH     = `SEC_ECHO_TAPS + `SEC_FLUSH_EXTRA
 ) (
@@ -75,9 +76,13 @@ module sec_slicer #(
   localparam MARK_DELAY = `SEC_FFE_OUT_LAT - 1;
   localparam COUNT_START = SWAP_SPAN + `SEC_FFE_PRE - 1;
   localparam COUNT_W = $clog2(COUNT_START + 1);
-  localparam integer HOLD_BEATS = FLUSH + `SEC_FFE_PRE;
+  localparam FEEDBACK_TAPS = (THP != 0) ? `SEC_THP_TAPS : DFE_TAPS;
+  localparam REACH = (FEEDBACK_TAPS > FEXT_TAPS + 1) ? FEEDBACK_TAPS : FEXT_TAPS + 1;
+  localparam integer HOLD_BEATS = FLUSH + `SEC_FFE_PRE + 1;
   localparam HOLD_W = $clog2(HOLD_BEATS + 1);
   localparam [HOLD_W-1:0] HOLD_LAST = HOLD_BEATS[HOLD_W-1:0];
+  localparam integer FEED_BEATS = FLUSH + `SEC_FFE_PRE - REACH;
+  localparam [HOLD_W-1:0] FEED_FIRST = FEED_BEATS[HOLD_W-1:0];
 
   // Window decode: {hit, pair, tap}
   // Pairs keep the full-size stride when the build has fewer taps.
@@ -143,6 +148,34 @@ module sec_slicer #(
       out_valid_reg <= dec_valid_reg;
     end
   end
+
+  // Post-reset hold
+  // Beats are counted in S3. The lanes keep level 0 until REACH decisions
+  // before the flush, because earlier ones are sliced from unreset chain
+  // registers. In gates a zero coefficient times an unknown level stays
+  // unknown, so such a decision would circulate in the DFE and FEXT loops.
+  reg [HOLD_W-1:0] hold_count_reg;
+  reg [HOLD_W-1:0] hold_count_next;
+  reg feed_reg;
+
+  always @* begin
+    hold_count_next = hold_count_reg;
+    if (s2_valid_reg && (hold_count_reg != HOLD_LAST)) begin
+      hold_count_next = hold_count_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset) begin
+      hold_count_reg <= {HOLD_W{1'b0}};
+      feed_reg       <= 1'b0;
+    end else begin
+      hold_count_reg <= hold_count_next;
+      feed_reg       <= hold_count_next >= FEED_FIRST;
+    end
+  end
+
+  wire decide = s2_valid_reg & feed_reg;
 
   // Decision histories
   // Entry 0 is each lane's decision register, entries 1 and up live here.
@@ -408,7 +441,7 @@ module sec_slicer #(
             .other_lag2(other_lag2),
             .other_lag3(other_lag3),
             .other_lag4(other_lag4),
-            .decide(s2_valid_reg),
+            .decide(decide),
             .level_reg(lane_level[g*LEVEL_W+:LEVEL_W]),
             .index_out_reg(lane_index[g*`SEC_SYM_IDX_W+:`SEC_SYM_IDX_W]),
             .soft_reg(lane_soft[g*`SEC_SOFT_W+:`SEC_SOFT_W]),
@@ -456,7 +489,7 @@ module sec_slicer #(
             .own_lag2_negative(cfg_rate ? history[g][2*LEVEL_W-1] : history[g][LEVEL_W-1]),
             .own_lag3_negative(cfg_rate ? history[g][2*LEVEL_W-1] : history[g][LEVEL_W-1]),
             .own_lag4_negative(cfg_rate ? history[g][3*LEVEL_W-1] : history[g][2*LEVEL_W-1]),
-            .decide           (s2_valid_reg),
+            .decide           (decide),
             .level_reg        (lane_level[g*LEVEL_W+:LEVEL_W]),
             .index_out_reg    (lane_index[g*`SEC_SYM_IDX_W+:`SEC_SYM_IDX_W]),
             .soft_reg         (lane_soft[g*`SEC_SOFT_W+:`SEC_SOFT_W]),
@@ -477,28 +510,21 @@ module sec_slicer #(
   //
   // Decisions below FLUSH come from unreset chains and may saturate on
   // power-up contents, so their soft value and error raise no event. The
-  // first PRE decision beats after reset carry no decision.
-  reg [HOLD_W-1:0] hold_count_reg;
-  reg [HOLD_W-1:0] hold_count_next;
+  // first PRE decision beats after reset carry no decision. The hold count
+  // is a beat ahead of this stage, so it holds the flush plus one here.
   reg ovf_next;
 
   always @* begin
-    hold_count_next = hold_count_reg;
-    if (dec_valid_reg && (hold_count_reg != HOLD_LAST)) begin
-      hold_count_next = hold_count_reg + 1'b1;
-    end
     ovf_next = (dec_valid_reg & (hold_count_reg == HOLD_LAST) & |lane_saturate) | |bank_saturated;
   end
 
   always @(posedge clk) begin
     if (reset) begin
-      hold_count_reg <= {HOLD_W{1'b0}};
-      ovf_slicer     <= 1'b0;
-      ovf_train      <= 1'b0;
+      ovf_slicer <= 1'b0;
+      ovf_train  <= 1'b0;
     end else begin
-      hold_count_reg <= hold_count_next;
-      ovf_slicer     <= ovf_next;
-      ovf_train      <= |train_saturated;
+      ovf_slicer <= ovf_next;
+      ovf_train  <= |train_saturated;
     end
   end
 

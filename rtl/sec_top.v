@@ -634,6 +634,7 @@ module sec_top #(
   sec_slicer #(
       .THP      (THP),
       .DFE_TAPS (DFE_TAPS),
+      .FEXT_TAPS(FEXT_TAPS),
       .SWAP_SPAN(SWAP_SPAN),
       .FLUSH    (FLUSH)
   ) u_slicer (

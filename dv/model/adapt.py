@@ -1188,19 +1188,31 @@ class SegmentEngine:
         self._datapath_overflow("OVF_SLICER", n, known and not data.undefined[n],
                                 lambda: any(saturates(value, pam2) for value in z), cycle)
         forced = n < data.flush_from or data.undefined[n] or not known
+        # A held decision enters the history as 0, and in the DFE build its
+        # error is taken against level 0 as well
+        held = n < self.build.held
         if forced and data.design_present[n]:
             levels = [2 * value - 15 for value in data.design_index[n].tolist()]
             design_soft = data.design_soft[n].tolist()
             error = [min(max(value - (level << SOFT_FRAC), ERR_MIN), ERR_MAX)
-                     for value, level in zip(design_soft, levels)]
+                     for value, level in zip(design_soft, [0] * PAIRS if held and not thp else levels)]
             self.error_ok[row] = True
-            if thp:
+            if held:
+                self.hat[row] = 0
+                self.hat_ok[row] = True
+            elif thp:
                 # u is not on the port; the model's modulo count holds where its soft value agrees
                 self.hat[row] = [level + (u - (2 * i - 15)) for level, u, i in zip(levels, unfolded, index)]
                 self.hat_ok[row] = not self.y_bad[row] and list(soft) == design_soft
             else:
                 self.hat[row] = levels
                 self.hat_ok[row] = True
+        elif held:
+            if not thp:
+                error = [min(max(value, ERR_MIN), ERR_MAX) for value in soft]
+            self.hat[row] = 0
+            self.hat_ok[row] = True
+            self.error_ok[row] = known or not forced
         else:
             self.hat[row] = unfolded
             self.hat_ok[row] = known or not forced

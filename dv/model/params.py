@@ -66,6 +66,12 @@ class Build:
     def flush(self):
         return self.echo_taps + sec("FLUSH_EXTRA")
 
+    @property
+    def held(self):
+        """Decisions below this index after reset keep level 0: the flush less
+        the longest lag of the DFE (or training feedback) and FEXT terms."""
+        return self.flush - max(self.fb_taps, self.fext_taps + 1)
+
     def with_params(self, **changes):
         return replace(self, **changes)
 

@@ -293,9 +293,10 @@ def tiny_trace(build, seed=1, quiet_at=None):
     switch = [span]
     end_first = first + span + build.ffe_pre + sec("LAT_CYCLES")
 
-    # clear SWAP_DONE, then load the second set
+    # clear SWAP_DONE, then load the second set, which switches in after the
+    # post-reset hold, so that both sets see their DFE and FEXT terms
     trace.writes.append((end_first + 1, sec("REG_IRQ_STATUS"), 1 << sec("IRQ_SWAP_DONE"), 0x1))
-    cycle = load(sets[1], end_first + 2)
+    cycle = load(sets[1], max(end_first + 2, first + build.held))
     swap_cycle = cycle + 1
     trace.writes.append((swap_cycle, sec("REG_CMD"), command, 0x1))
     switch.append(swap_cycle + 2 - first + span)
@@ -319,7 +320,8 @@ def tiny_trace(build, seed=1, quiet_at=None):
     known_from = switch[0] + build.ffe_taps - build.ffe_pre - 1
     trace.params["FLUSH_FROM"] = known_from
     garbage = [[int(v) for v in rng.integers(0, 16, PAIRS)] for _ in range(count)]
-    forced = [[2 * g - 15 for g in garbage[n]] if n < known_from else None for n in range(count)]
+    forced = [[0] * PAIRS if n < build.held else [2 * g - 15 for g in garbage[n]] if n < known_from else None
+              for n in range(count)]
     reference = scalar_reference(build, x.tolist(), txsym.tolist(), [(0, sets[0]), (switch[1], sets[1])],
                                  [0] * 4, [1024] * 4, [0] * 4, [0] * 4, forced, quiet)
     for n, row in enumerate(reference):

@@ -761,6 +761,51 @@ def timing_records(trace, build, first, last):
     return changes
 
 
+def held_case(out):
+    """MSE_p in IDLE across the end of the post-reset hold. A held decision
+    keeps level 0, so its error is its soft value, and the first decision
+    made after the hold is compared against its own level.
+
+    LEAK is 0 from cycle 6, so MSE_p in cycle d + 3 is the squared error of
+    the decision on m_decision in cycle d."""
+    build = TINY
+    trace = new_trace(build)
+    add_writes(trace, 3, [(CMD, HALT), (sec("REG_MSE_CFG"), 0)])
+    count = build.held + build.ffe_pre + 60
+    rng = np.random.default_rng(35)
+    add_beats(trace, 40 + np.arange(count), rng.integers(-400, 400, (count, PAIRS)),
+              rng.integers(0, 16, (count, PAIRS)))
+    trace.end = 40 + count + 20
+    fill_outputs(trace, build)
+
+    def cycle_of(n):
+        return 40 + n + build.ffe_pre + sec("LAT_CYCLES")
+
+    def squared(n, level):
+        word = trace.decisions[cycle_of(n)] & 0xFFFFF
+        soft = word & 0xFFFF
+        soft -= (soft >> 15) << 16
+        return min(max(-32768, min(32767, soft - level * 256)) ** 2, (1 << 24) - 1)
+
+    # two decisions each side of the hold whose error tells the levels apart
+    mse0 = sec("REG_MSE0")
+    probes = []
+    for side in (range(build.held - 20, build.held), range(build.held, build.held + 20)):
+        picked = 0
+        for n in side:
+            sliced = 2 * (trace.decisions[cycle_of(n)] >> 16 & 15) - 15
+            held = squared(n, 0)
+            made = squared(n, sliced)
+            if held != made and picked < 2:
+                right, wrong = (held, made) if n < build.held else (made, held)
+                probe(trace, cycle_of(n) + 3, mse0, right)
+                probes.append((n, cycle_of(n) + 3, right, wrong))
+                picked += 1
+    trace.states = [(3, IDLE), (4, INIT), (7, IDLE)]
+    expect(len(probes) == 4, f"only {len(probes)} decisions near the hold tell the levels apart")
+    return trace, probes
+
+
 def clarified_cases(out):
     """Hand-worked cases for the sequencer, monitor, snapshot and reduced-FFE rules."""
     trace = restart_case(out)
@@ -794,6 +839,16 @@ def clarified_cases(out):
         "LEAK read in the decision cycle": replace(mse0, values["leak_at"] + 2, values["old_second"]),
         "SNR one cycle behind MSE": replace(snr0, values["leak_at"] + 2, values["late_snr"]),
         "SNR in the first cycle after reset from MSE 0": replace(snr0, 3, snr_code(0)),
+    })
+
+    trace, probes = held_case(out)
+    passed, report, _ = run_check(trace, TINY)
+    print(f"held decisions: hold ends at decision {TINY.held}, MSE of decisions "
+          f"{', '.join(str(n) for n, *_ in probes)}; {report.strip()}", file=out)
+    expect(passed, f"held case must pass:\n{report}")
+    mutants_fail(trace, TINY, out, {
+        f"decision {n} {'held' if n < TINY.held else 'made'} with the other level": replace(mse0, cycle, wrong)
+        for n, cycle, _, wrong in probes
     })
 
     trace = reduced_lead_case(out)

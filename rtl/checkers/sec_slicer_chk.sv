@@ -31,6 +31,7 @@ module sec_slicer_chk #(
     input logic                          wr_valid_reg,
     input logic                          coef_rd_valid,
     input logic [       `SEC_COEF_W-1:0] coef_rd_data,
+    input logic                          feed_reg,
     input logic                          dec_valid,
     input logic [`SEC_PAIRS*LEVEL_W-1:0] dec_level,
     input logic                          m_decision_valid
@@ -68,14 +69,20 @@ module sec_slicer_chk #(
   a_idle_after_reset :
   assert property (@(posedge clk) reset |=> !dec_valid && !m_decision_valid);
 
-  // Every decision is odd, and an unfolded one is a + 32k with |k| <= 2
+  // Every decision made is odd, and an unfolded one is a + 32k with
+  // |k| <= 2. A decision held after reset stays at level 0.
   localparam int UNFOLD_MAX = 15 + 32 * `SEC_FOLD_COUNT_MAX;
 
   genvar p;
   generate
     for (p = 0; p < `SEC_PAIRS; p = p + 1) begin : g_pair
       a_odd_level :
-      assert property (@(posedge clk) disable iff (reset) dec_valid |-> dec_level[p*LEVEL_W]);
+      assert property (@(posedge clk) disable iff (reset)
+          dec_valid && $past(feed_reg) |-> dec_level[p*LEVEL_W]);
+
+      a_held_level :
+      assert property (@(posedge clk) disable iff (reset)
+          dec_valid && !$past(feed_reg) |-> dec_level[p*LEVEL_W+:LEVEL_W] == '0);
 
       if (THP != 0) begin : g_unfolded
         int unfolded;
@@ -171,6 +178,7 @@ bind sec_slicer sec_slicer_chk #(
     .wr_valid_reg    (wr_valid_reg),
     .coef_rd_valid   (coef_rd_valid),
     .coef_rd_data    (coef_rd_data),
+    .feed_reg        (feed_reg),
     .dec_valid       (dec_valid),
     .dec_level       (dec_level),
     .m_decision_valid(m_decision_valid)

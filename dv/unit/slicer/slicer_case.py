@@ -60,6 +60,8 @@ RACE_WORDS = 32
 TAIL_BOUND = 13 * 3 * (1 << (COEF_W - 1)) * 15
 SWAP_LEAD = sec("SWAP_LEAD")
 FLUSH_EXTRA = sec("FLUSH_EXTRA")
+# the testbench leaves FEXT_TAPS at its default
+FEXT_REACH = sec("FEXT_TAPS") + 1
 
 
 def hexfield(values, width):
@@ -398,6 +400,8 @@ class Case:
         # The soft value and error raise no overflow for the first SEC_FLUSH
         # decisions after a reset, nor for the PRE beats ahead of them
         hold = self.span - SWAP_LEAD + FLUSH_EXTRA + FFE_PRE
+        # Decisions this far short of the flush keep level 0
+        held_until = hold - max(self.taps, FEXT_REACH)
         first_after = next((n for n in range(self.symbols) if self.beat(n) > high), 0) if high >= 0 else 0
         decide_at = {self.beat(n) + 2: n for n in range(self.symbols)}
         update_at = {self.beat(n) + UPDATE_OFFSET: n for n in self.updates}
@@ -470,7 +474,9 @@ class Case:
             if cycle in decide_at:
                 n = decide_at[cycle]
                 unknown = self.unknown is not None and self.unknown[0] <= n < self.unknown[1]
-                out = self.model.decide(n, y[n], tail[n], self.fext_for(n), self.use_cycle, unknown)
+                since_reset = n - (first_after if n >= first_after else 0)
+                held = since_reset < held_until
+                out = self.model.decide(n, y[n], tail[n], self.fext_for(n), self.use_cycle, unknown, held)
                 known = all(o[4] for o in out) and n >= self.check_from
                 d = expect[self.beat(n) + DEC_OFFSET]
                 o = expect[self.beat(n) + OUT_OFFSET]
@@ -483,11 +489,11 @@ class Case:
                     o["out_valid"] = 1
                 if known:
                     d["check"] |= CHECK_LEVEL
-                    d["level"] = int(hexfield([2 * i - 15 for i, *_ in out], LEVEL_W), 16)
+                    d["level"] = int(hexfield([0 if held else 2 * i - 15 for i, *_ in out], LEVEL_W), 16)
                     o["check"] |= CHECK_OUT | CHECK_OVF
                     o["data"] = int(hexfield([(i << 16) | (s & 0xFFFF) for i, s, *_ in out], 20), 16)
                     o["error"] = int(hexfield([err for _, _, err, *_ in out], 16), 16)
-                    if n - (first_after if n >= first_after else 0) >= hold:
+                    if since_reset >= hold:
                         o["ovf"] |= int(any(c for *_, c, _ in out))
             if cycle in self.inits:
                 for bank in self.model.banks:

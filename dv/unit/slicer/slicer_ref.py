@@ -184,10 +184,12 @@ class SlicerRef:
     def past(self, pair, n):
         return self.levels[pair][n] if n >= self.origin else 0
 
-    def decide(self, n, y, fext_tail, fext, use_cycle, unknown=False):
+    def decide(self, n, y, fext_tail, fext, use_cycle, unknown=False, held=False):
         """Decision n from y, the FEXT tail and the FEXT short-lag
         coefficients. Returns per pair (index, soft, error, clipped, known).
-        An unknown decision is one the hardware need not match."""
+        An unknown decision is one the hardware need not match. A held one
+        is sliced as usual, but its level and so its error and its place in
+        the history are those of level 0."""
         results = []
         for p in range(PAIRS):
             z = y[p] - fext_tail[p]
@@ -215,10 +217,10 @@ class SlicerRef:
         out = []
         for p, (z, known) in enumerate(results):
             index = slice_index(z, self.pam2)
-            level = level_of(index)
+            level = 0 if held else level_of(index)
             soft, soft_clip = soft_of(z)
             error, error_clip = error_of(soft, level)
-            self.levels[p].append(level if known else None)
+            self.levels[p].append(level if known or held else None)
             out.append((index, soft, error, soft_clip or error_clip, known))
         return out
 

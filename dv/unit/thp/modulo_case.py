@@ -38,6 +38,10 @@ MID_RESET_CYCLES = 3
 # testbench runs at the full echo span)
 OVF_HOLD = sec("ECHO_TAPS") + sec("FLUSH_EXTRA") + sec("FFE_PRE")
 
+# Decisions this far short of the flush keep u = 0 in the decision register
+# and the history, through the training feedback span or the FEXT span
+HELD_UNTIL = OVF_HOLD - max(sec("THP_TAPS"), sec("FEXT_TAPS") + 1)
+
 # PAM2 decisions subtract the training feedback filter, whose tail chain is
 # not reset. The first cycle after reset clears the filter, and the decisions
 # before the chain has flushed run without FEXT and are not checked.
@@ -210,6 +214,8 @@ class Case:
             if n == self.restart:
                 self.origin = n
             fext = self.fext_for(n)
+            since_reset = n - self.restart if n >= self.restart else n
+            held = since_reset < HELD_UNTIL
             y, tail, results = [], [], []
             lag4 = self.lag4_products()
             for p in range(PAIRS):
@@ -225,7 +231,7 @@ class Case:
                 self.counts["saturated"] += abs((z + PERIOD // 2) // PERIOD) > COUNT_MAX
                 results.append((index, soft, error, u, clipped))
             for p in range(PAIRS):
-                self.unfolded[p].append(results[p][3])
+                self.unfolded[p].append(0 if held else results[p][3])
             stimulus[self.beat(n)] = y
             late[self.beat(n) + 1] = (tail, [value for pair in lag4 for value in pair])
 
@@ -238,13 +244,12 @@ class Case:
             if not (self.beat(n) <= high and self.beat(n) + DEC_OFFSET >= low):
                 d["dec_valid"] = 1
                 d["check"] |= 0 if warm else CHECK_LEVEL
-                d["level"] = int(hexfield([r[3] for r in results], UNFOLD_W), 16)
+                d["level"] = int(hexfield([0 if held else r[3] for r in results], UNFOLD_W), 16)
             if not (self.beat(n) <= high and self.beat(n) + OUT_OFFSET >= low):
                 o["out_valid"] = 1
                 o["check"] |= 0 if warm else CHECK_OUT
                 o["data"] = int(hexfield([(r[0] << 16) | (r[1] & 0xFFFF) for r in results], 20), 16)
                 o["error"] = int(hexfield([r[2] for r in results], 16), 16)
-                since_reset = n - self.restart if n >= self.restart else n
                 if since_reset >= OVF_HOLD:
                     o["ovf"] = int(any(r[4] for r in results))
 

@@ -29,6 +29,8 @@ OUT_OFFSET = 4
 UPDATE_OFFSET = 5
 MID_RESET_CYCLES = 3
 WARMUP = 40
+# Decisions this far short of the flush keep u = 0, so their sign is positive
+HELD_UNTIL = sec("ECHO_TAPS") + sec("FLUSH_EXTRA") + sec("FFE_PRE") - max(TAPS, sec("FEXT_TAPS") + 1)
 
 CHECK_VALID, CHECK_LEVEL, CHECK_OUT, CHECK_READ, CHECK_OVF = 1, 2, 4, 8, 16
 
@@ -204,8 +206,9 @@ class Case:
                 y_all.append(y)
                 tail_all.append(tail)
                 results.append(result)
+            held = n - origin < HELD_UNTIL
             for p in range(PAIRS):
-                signs[p].append(results[p][3] < 0)
+                signs[p].append(not held and results[p][3] < 0)
             self.counts["pam2" if pam2 else "pam16"] += 1
             stimulus[b] = (y_all, tail_all)
 
@@ -216,7 +219,7 @@ class Case:
             if checked and not (b <= high and b + DEC_OFFSET >= low):
                 d["dec_valid"] = 1
                 d["check"] |= CHECK_LEVEL
-                d["level"] = int(hexfield([r[3] for r in results], UNFOLD_W), 16)
+                d["level"] = int(hexfield([0 if held else r[3] for r in results], UNFOLD_W), 16)
             if checked and not (b <= high and b + OUT_OFFSET >= low):
                 o["out_valid"] = 1
                 o["check"] |= CHECK_OUT
