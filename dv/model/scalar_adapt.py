@@ -113,6 +113,9 @@ class ScalarAdapt:
         self.training_taps = sec("THP_TAPS") if self.thp else 0
         if self.thp:
             self.history["tfb"] = History(self.training_taps, PAIRS)
+        # decisions below this one after reset keep level 0 in the slicer
+        feedback = self.training_taps if self.thp else taps["dfe"]
+        self.held = build.echo_taps + sec("FLUSH_EXTRA") - max(feedback, taps["fext"] + 1)
 
         # register words by the cycle they take effect
         from .regs import RegisterFile
@@ -413,10 +416,12 @@ class ScalarAdapt:
                 index = min(max((z >> 15) + 8, 0), 15)
             level = 2 * index - 15
             soft = sat(round_shift(z, 6), 16)
-            # the history holds the unfolded decision, which is the level outside THP
-            levels.append(level + 32 * fold)
+            # the history holds the unfolded decision, which is the level outside THP.
+            # A held decision holds 0 there, and outside THP its error is against 0 too.
+            held = n < self.held
+            levels.append(0 if held else level + 32 * fold)
             softs.append(soft)
-            errors.append(sat(soft - level * 256, 16))
+            errors.append(sat(soft - (0 if held and not self.thp else level) * 256, 16))
             indices.append(index)
         self.decisions[n] = (levels, softs, errors, indices)
         return self.decisions[n]

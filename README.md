@@ -468,7 +468,7 @@ machine ran out of memory.
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
-| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running and every interrupt cause enabled | fails: `irq` unknown from cycle 232 after reset, because `IRQ_STATUS.OVF_SLICER` is unknown once the `SEC_FLUSH` hold-off ends (see Known issues); the ID read and the `IRQ_ENABLE` write answered OKAY | `make pnr` (`pnr-gate`) |
+| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running and every interrupt cause enabled | the whole netlist, synthesized before the slicer held its first decisions, fails: `irq` unknown from cycle 232 after reset, because `IRQ_STATUS.OVF_SLICER` is unknown once the `SEC_FLUSH` hold-off ends (see Known issues); the ID read and the `IRQ_ENABLE` write answered OKAY. With only `sec_slicer` synthesized (the same sizes) and the rest of the block as RTL, the run fails in the same way on the slicer before the hold and passes on the present one, with every control output known and `irq` low for 415 cycles | `make pnr` (`pnr-gate`); the slicer-only runs by hand |
 | The same netlist in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The netlist was synthesized before the THP build's FEXT rebuild was wired, a change made under the THP parameter only. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
 
 The reset run above is on the present RTL. The frozen-case run predates the
@@ -825,20 +825,19 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   sec_ffe_pair predates an RTL change as well. The THP build has not been
   synthesized whole since the present RTL, and the frozen-case gate-level
   run has not been repeated.
-- The gate-level reset run fails on the present DFE netlist. Started from
-  X with every interrupt cause enabled, `IRQ_STATUS.OVF_SLICER` and so
-  `irq` are unknown from cycle 232 after reset, when the `SEC_FLUSH`
-  hold-off of the slicer's events ends. The unknown enters at the first
-  decision, sliced in cycle 14 from the lanes' unreset pipeline
-  (`sec_slicer_lane` `level_reg`), and stays in the DFE and FEXT loops,
-  because in gates a zero coefficient times an unknown level is unknown.
-  In silicon those loops forget every early decision once INIT has
-  cleared the coefficients, so the flag is known for every power-up
-  state, but the gate-level check cannot show it. The other datapath
-  causes read 0 in the same run. The reset run passes on the RTL in
-  Icarus, whose `if` and `case` take an unknown condition as false. The
-  THP build's modulo lanes and training feedback filter have the same
-  loops and no gate-level run.
+- The gate-level reset run has not been repeated on a whole DFE netlist
+  since the slicer holds its first decisions after reset. On the last
+  whole netlist, started from X with every interrupt cause enabled,
+  `IRQ_STATUS.OVF_SLICER` and so `irq` were unknown from cycle 232 after
+  reset, when the `SEC_FLUSH` hold-off of the slicer's events ends. The
+  unknown entered at the first decision, sliced in cycle 14 from the
+  lanes' unreset pipeline, and stayed in the DFE and FEXT loops, because
+  in gates a zero coefficient times an unknown level is unknown. The
+  slicer now keeps level 0 for every decision below `SEC_FLUSH` less its
+  longest feedback lag (the specification's Latency section), and with
+  `sec_slicer` synthesized alone and the rest of the block as RTL the run
+  passes. The THP build's modulo lanes take the same hold and have no
+  gate-level run.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
