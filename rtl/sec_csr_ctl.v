@@ -106,9 +106,9 @@ module sec_csr_ctl #(
   reg armed_reg;
   reg armed_next;
 
-  // A restart that waited for a swap's end, or AUTO_START in the first cycle
-  // after reset, shows INIT in the next cycle without a command, so a SWAP
-  // judged in that cycle would run beside the initialization
+  // init_due is high in a cycle after which INIT shows without a command (a
+  // restart, or AUTO_START right after reset), and while a restart waits for
+  // the swap. A SWAP or ARM taken then would run beside the initialization.
   wire swap_refused = field_swap &&
       (field_class == 2'd0 || pending_reg || init_busy || init_due || capture_busy || start_claim ||
        capture_claim || armed_reg);

@@ -329,6 +329,13 @@ module sec_train #(
   wire owe_fail = fail_event || owe_fail_reg;
   wire owe_diverge = diverge_event || owe_diverge_reg;
 
+  // INIT without a command in the next cycle, or a restart waiting for the
+  // swap. restart_fire settles late, after the phase checks, and sec_csr
+  // refuses SWAP and ARM on it in the same cycle, so this is a combinational
+  // path across the two units that the per-unit port budget does not cover.
+  wire init_coming = deferred_reg || (after_reset_reg && cfg_auto_start) ||
+      (restart_fire && cfg_auto_retrain && !cmd_halt);
+
   reg entry;
   reg retry_now;
 
@@ -460,7 +467,7 @@ module sec_train #(
   assign train_state     = state_reg;
   assign train_gear      = gear_reg;
   assign init_busy       = init_busy_reg;
-  assign init_due        = deferred_reg || (after_reset_reg && cfg_auto_start);
+  assign init_due        = init_coming;
   assign init_start      = init_start_reg;
   assign train_fail      = fail_reg;
   assign diverge         = diverge_reg;

@@ -96,6 +96,7 @@ REG_FFE_HOLD = sec("REG_FFE_HOLD")
 REG_CLIP_CFG = sec("REG_CLIP_CFG")
 REG_MSE_CFG = sec("REG_MSE_CFG")
 REG_LINK = sec("REG_LINK")
+REG_CMD = sec("REG_CMD")
 REG_TIMING_CFG = sec("REG_TIMING_CFG")
 REG_LOCK_MSE = sec("REG_LOCK_MSE")
 REG_PHASE_CFG = sec("REG_PHASE_CFG")
@@ -337,6 +338,8 @@ class SegmentEngine:
         self.precoder_armed = False
         self.arm_next = False
         self.state_before = None
+        # a restart into INIT decided for the end of the cycle being judged
+        self.init_coming = False
 
         self.timing = TimingLoop()
         # a slave's acquisition retry: wanted in this cycle, and the cycle whose end clears the equalizers
@@ -505,15 +508,16 @@ class SegmentEngine:
             for watch in data.watches.get(cycle, ()):
                 self._sample(watch, cycle)
 
+            # A CMD beat is judged against a restart decided late in its cycle,
+            # and a rate change against a SWAP judged beside it, so both wait
+            # for the datapath of the cycle.
+            commands = []
             while write_next < len(writes) and writes[write_next][0] == cycle:
-                self._write(cycle, writes[write_next])
-                write_next += 1
-            for write in self.rate_writes.pop(cycle, ()):
-                if self.pending(cycle) or self.pending(cycle + 1):
-                    self.run.write_results[write[0]] = SLVERR
-                    self.run.refused.add(write[0])
+                if writes[write_next][1] == REG_CMD:
+                    commands.append(writes[write_next])
                 else:
-                    self._write(write[0], write, judged=True)
+                    self._write(cycle, writes[write_next])
+                write_next += 1
 
             for offset, handler in handlers:
                 position = cycle - offset - start
@@ -521,6 +525,21 @@ class SegmentEngine:
                     index = beat_at[position]
                     if index >= 0:
                         handler(index, cycle)
+
+            if commands:
+                seq.armed = self.precoder_armed and bool(self.controls.field(REG_LINK, 0, 1))
+                self.init_coming = seq.init_coming(self.controls, self.beat(cycle) >= 0, self.timing.lock,
+                                                   self.commands.get(cycle) == "HALT", self.pending(cycle),
+                                                   rate_changed)
+                for write in commands:
+                    self._write(cycle, write)
+                self.init_coming = False
+            for write in self.rate_writes.pop(cycle, ()):
+                if self.pending(cycle) or self.pending(cycle + 1):
+                    self.run.write_results[write[0]] = SLVERR
+                    self.run.refused.add(write[0])
+                else:
+                    self._write(write[0], write, judged=True)
 
             self._end_of_cycle(cycle, rate_changed)
         self._close()
@@ -772,7 +791,7 @@ class SegmentEngine:
         regs.init_busy = self.seq.state == INIT
         regs.capture_busy = self.capture_busy(cycle)
         regs.start_in_flight = "START" in self.commands.values() or self.seq.start_waiting
-        regs.init_due = self.seq.restart_waiting is not None or (
+        regs.init_due = self.seq.restart_waiting is not None or self.init_coming or (
             self.seq.first_cycle and bool(regs.words[sec("REG_CTRL")] >> sec("CTRL_AUTO_START") & 1))
         regs.capture_in_flight = "CAPTURE" in self.commands.values()
         regs.precoder_armed = self.precoder_armed

@@ -217,8 +217,10 @@ class Sequencer:
 
     # state register
 
-    def _restart_cause(self, controls, state, phase_end, rate_changed):
+    def _restart_cause(self, controls, state, phase_end, rate_changed, diverged=None):
         """Restart events of this cycle as (kind, event bits), or None."""
+        if diverged is None:
+            diverged = self.diverged
         bits = []
         kind = None
         if rate_changed and state != IDLE:
@@ -228,10 +230,23 @@ class Sequencer:
                 phase_end and state == EXCHANGE and not self.armed:
             kind = kind or "fail"
             bits.append("TRAIN_FAIL")
-        if self.diverged:
+        if diverged:
             kind = kind or "diverge"
             bits.append("DIVERGE")
         return (kind, bits) if kind else None
+
+    def init_coming(self, controls, beat, lock, halt, pending_now, rate_changed):
+        """A restart that fires at the end of this cycle into INIT, asked before
+        count_unlocked() and advance() and changing nothing."""
+        if halt or pending_now or self.restart_waiting is not None or not controls.ctrl("AUTO_RETRAIN"):
+            return False
+        length = self._length(controls)
+        phase_end = beat and length is not None and self.phase_beats + 1 >= length
+        limit = controls.length("REG_LOCK_LIMIT")
+        unlocked_over = (self.state == TRACK and not controls.ctrl("MASTER") and beat and not lock and
+                         bool(limit) and self.unlocked + 1 >= limit)
+        cause = self._restart_cause(controls, self.state, phase_end, rate_changed, self.diverged or unlocked_over)
+        return cause is not None
 
     def advance(self, cycle, beat, controls, halt, start, pending_now, rate_changed, leak_shift):
         """End of cycle: computes the state and gear shown from cycle + 1.

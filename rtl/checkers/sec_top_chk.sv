@@ -19,7 +19,10 @@ module sec_top_chk (
     input logic                         m_diag_endofpacket,
     input logic [`SEC_DIAG_EMPTY_W-1:0] m_diag_empty,
     input logic [     `SEC_STATE_W-1:0] train_state,
-    input logic                         retrain_req
+    input logic                         retrain_req,
+    input logic                         init_busy,
+    input logic                         swap_pending,
+    input logic                         precoder_armed
 );
 
   localparam int LAT = `SEC_LAT_CYCLES;
@@ -134,6 +137,15 @@ module sec_top_chk (
   assert property (@(posedge clk) !reset && retrain_req |->
                    train_state == `SEC_ST_IDLE || train_state == `SEC_ST_INIT);
 
+  // Swaps and INIT
+  // A swap never runs beside INIT's writes, and an ARM is never taken for an
+  // INIT that shows next, so PRECODER_ARMED rises outside INIT.
+  a_swap_not_in_init :
+  assert property (@(posedge clk) disable iff (reset) !(swap_pending && init_busy));
+
+  a_arm_not_in_init :
+  assert property (@(posedge clk) disable iff (reset) $rose(precoder_armed) |-> !init_busy);
+
 endmodule
 
 bind sec_top sec_top_chk u_top_chk (
@@ -153,5 +165,8 @@ bind sec_top sec_top_chk u_top_chk (
     .m_diag_endofpacket     (m_diag_endofpacket),
     .m_diag_empty           (m_diag_empty),
     .train_state            (train_state),
-    .retrain_req            (retrain_req)
+    .retrain_req            (retrain_req),
+    .init_busy              (init_busy),
+    .swap_pending           (swap_pending),
+    .precoder_armed         (precoder_armed)
 );

@@ -27,6 +27,7 @@ module sec_train_chk #(
     input logic [         `SEC_STATE_W-1:0] train_state,
     input logic [          `SEC_GEAR_W-1:0] train_gear,
     input logic                             init_busy,
+    input logic                             init_due,
     input logic                             init_start,
     input logic                             train_fail,
     input logic                             diverge,
@@ -167,6 +168,15 @@ module sec_train_chk #(
   assert property (@(posedge clk) disable iff (reset)
       init_start && !cmd_start && !restart_fire |=> !init_start);
 
+  // The management port refuses SWAP and ARM on init_due, so every INIT
+  // that no START brings must be announced by it in the cycle before
+  a_init_due :
+  assert property (@(posedge clk) disable iff (reset) init_start && !$past(
+      cmd_start
+  ) |-> $past(
+      init_due
+  ));
+
   a_done_on_track :
   assert property (@(posedge clk) disable iff (reset)
       train_done |-> train_state == TRACK && state_before == ((THP != 0) ? EXCHANGE : EQUALIZE));
@@ -299,6 +309,7 @@ bind sec_train sec_train_chk #(
     .train_state(train_state),
     .train_gear(train_gear),
     .init_busy(init_busy),
+    .init_due(init_due),
     .init_start(init_start),
     .train_fail(train_fail),
     .diverge(diverge),

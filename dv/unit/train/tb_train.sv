@@ -45,6 +45,7 @@ module tb_train;
   wire [     `SEC_STATE_W-1:0] train_state;
   wire [      `SEC_GEAR_W-1:0] train_gear;
   wire                         init_busy;
+  wire                         init_due;
   wire                         init_start;
   wire                         train_fail;
   wire                         diverge;
@@ -88,7 +89,7 @@ module tb_train;
       .train_state     (train_state),
       .train_gear      (train_gear),
       .init_busy       (init_busy),
-      .init_due        (),
+      .init_due        (init_due),
       .init_start      (init_start),
       .train_fail      (train_fail),
       .diverge         (diverge),
@@ -105,7 +106,7 @@ module tb_train;
   wire    [   PAIRS*POWER_W-1:0] res_power = dut.res_power;
 
   // Expected values of the current cycle
-  reg     [                14:0] expect_flags;
+  reg     [                16:0] expect_flags;
   reg     [PAIRS*`SEC_MSE_W-1:0] expect_mse;
   reg     [PAIRS*`SEC_SNR_W-1:0] expect_snr;
   reg     [   PAIRS*POWER_W-1:0] expect_raw;
@@ -149,7 +150,7 @@ module tb_train;
     if (!expect_flags[12]) return;
     compared = compared + 1;
     events   = events + (train_done | diverge | train_fail | retrain_req | init_start);
-    if (got !== expect_flags)
+    if (got !== expect_flags[14:0])
       fail($sformatf(
            "state %0d gear %0d busy %b start %b retrain %b fail %b diverge %b done %b retry %b lock restart %b, expected %0d %0d %b %b %b %b %b %b %b %b",
            train_state,
@@ -173,6 +174,8 @@ module tb_train;
            expect_flags[13],
            expect_flags[14]
            ));
+    if (expect_flags[16] && init_due !== expect_flags[15])
+      fail($sformatf("init_due %b, expected %b", init_due, expect_flags[15]));
     if (mse !== expect_mse) fail($sformatf("mse %h, expected %h", mse, expect_mse));
     if (snr !== expect_snr) fail($sformatf("snr %h, expected %h", snr, expect_snr));
     if (raw_power !== expect_raw)

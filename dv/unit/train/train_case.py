@@ -131,6 +131,8 @@ class Bench:
         self.ref.step(self.cfg, inp)
         self._write(inp, shown)
         self.cover["acq_retry"] += self.ref.retry_now
+        if self.ref.init_due and not inp.reset and not inp.swap_pending:
+            self.cover["init_due:" + STATE_NAMES[shown.state]] += 1
         self.cover["acq_retry_held"] += int(inp.acq_retry_want and shown.state == EQUALIZE
                                             and not self.ref.retry_now)
         self.cover["lock_restart"] += int(shown.lock_restart and shown.state in (INIT, IDLE))
@@ -176,7 +178,7 @@ class Bench:
         expect = (shown.state | shown.gear << 3 | shown.init_busy << 6 | shown.init_start << 7 |
                   shown.retrain_req << 8 | shown.train_fail << 9 | shown.diverge << 10 |
                   shown.train_done << 11 | compare << 12 | self.ref.retry_now << 13 |
-                  shown.lock_restart << 14)
+                  shown.lock_restart << 14 | self.ref.init_due << 15 | int(not inp.reset) << 16)
         words = []
         for name, values, width in (("mse", shown.mse, 24), ("snr", shown.snr, 16),
                                     ("raw", shown.raw, POWER_W), ("res", shown.res, POWER_W)):
@@ -337,7 +339,8 @@ def case_checks(bench):
             raise SystemExit(f"case generation: EQUALIZE edge with e={err} went the wrong way")
         bench.run(30)
     bench.need("CANCEL:fail", "EQUALIZE:fail", "train_fail", "CANCEL>IDLE", "EQUALIZE>IDLE",
-               "CANCEL>INIT", "EQUALIZE>INIT", "CANCEL>QUIET", "EQUALIZE>TRACK")
+               "CANCEL>INIT", "EQUALIZE>INIT", "CANCEL>QUIET", "EQUALIZE>TRACK", "init_due:CANCEL",
+               "init_due:EQUALIZE")
 
 
 def case_diverge(bench):
@@ -386,7 +389,7 @@ def case_diverge(bench):
     bench.run(40)
     bench.set(mse_eq=0x400, mse_div=0x4000, div_count=40, mse_leak=4)
     case_lock_limit(bench)
-    bench.need("TRACK:diverge", "TRACK>INIT", "TRACK>IDLE", "diverge")
+    bench.need("TRACK:diverge", "TRACK>INIT", "TRACK>IDLE", "diverge", "init_due:TRACK")
 
 
 def until_unlocked(bench, beats, what):
@@ -533,7 +536,8 @@ def case_rate(bench):
     bench.set(rate=bench.cfg.rate ^ 1)
     bench.run(2000)
     bench.need("INIT:rate", "CANCEL:rate", "QUIET:rate", "EQUALIZE:rate", "TRACK:rate",
-               "IDLE:rate_ignored", "CANCEL>IDLE", "TRACK>INIT", "INIT>IDLE")
+               "IDLE:rate_ignored", "CANCEL>IDLE", "TRACK>INIT", "INIT>IDLE", "init_due:INIT",
+               "init_due:QUIET")
 
 
 def case_swap(bench):

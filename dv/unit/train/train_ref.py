@@ -113,8 +113,10 @@ class TrainRef:
         self.init_len = sec("INIT_BEATS") + echo_taps + sec("FLUSH_EXTRA")
         self.shown = Shown()
         self.restart_reasons = []
-        # acq_retry of the cycle just stepped, which the sequencer drives straight from its inputs
+        # acq_retry and init_due of the cycle just stepped, which the sequencer drives straight
+        # from its inputs
         self.retry_now = 0
+        self.init_due = 0
         self._reset_state()
         self.reset_history = [True, True]
         self.mse_history = [[0] * PAIRS, [0] * PAIRS]
@@ -225,6 +227,7 @@ class TrainRef:
         nxt = Shown()
 
         self.retry_now = 0
+        self.init_due = 0
         if inp.reset:
             self._reset_state()
             self.prev_rate = cfg.rate
@@ -253,6 +256,11 @@ class TrainRef:
         deferred_before = self.deferred
         owe_fail = fail or self.owe_fail
         owe_diverge = diverge or self.owe_diverge
+
+        # INIT comes without a command after this cycle, or a restart waits for the swap
+        fire = wanted and not inp.swap_pending
+        self.init_due = int(deferred_before or (self.first_after_reset and bool(cfg.auto_start)) or
+                            (fire and bool(cfg.auto_retrain) and not inp.cmd_halt))
 
         entry = False
         next_state = state
