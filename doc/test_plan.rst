@@ -380,6 +380,14 @@ Top-level tests
        streams at 400 MBd, and beats in two cycles in a row at 200 MBd:
        every ``m_txdac`` word follows the precoder recursion over beats
      - in place
+   * - top_thp_write_before_late_arm_400, top_thp_write_before_late_arm_200
+     - in an EXCHANGE with ``PARTNER_ARMED`` set, a shadow precoder write
+       taken in T0(L) - 2 and ``ARM`` in T0(L) - 1, both answered OKAY.
+       After the armed swap the written word must be live (the swap took
+       it) or in the shadow bank (written after the exchange), both banks
+       otherwise as the set and the cleared precoder, the line-driver words
+       as the model, and no assertion firing
+     - in place; both failing (known issue)
    * - top_thp_tfb_dither
      - master start-up to EXCHANGE with short phases and the EQUALIZE shifts
        of class 4 at 18 to 27, around P = 20, so the training feedback
@@ -640,6 +648,23 @@ Top-level tests
      - ``SWAP`` in the first cycle after reset with ``AUTO_START`` set, and in
        the cycle a restart that waited for a swap fires, both refused
      - in place
+   * - top_swap_restart_check, top_thp_swap_restart_check
+     - master at 400 MBd with ``AUTO_RETRAIN`` set and 300-beat phases. A
+       CANCEL check (``SHIFT`` 31), then an EQUALIZE check
+       (``MSE_EQ_THRESH`` 0), fails and restarts at once, and in each round
+       a ``SWAP`` is taken in one cycle from T0(L) - 2 to T0(L) + 2 with a
+       shadow write in the cycle after it. A ``SWAP`` before T0(L) answers
+       OKAY and holds the restart until its end. From T0(L) on it answers
+       SLAVEERROR, starts no swap and the write lands, with INIT shown from
+       T0(L) + 1 after a phase of full length
+     - in place; failing on the ``SWAP`` in T0(L) (known issue)
+   * - top_thp_arm_restart_exchange
+     - an EXCHANGE with ``PARTNER_ARMED`` set and our ``ARM`` taken in
+       T0(L) + 2, + 1 or 0, so the check fails and restarts: the ``ARM``
+       answers SLAVEERROR and a shadow precoder write in the next cycle
+       lands. Then an ``ARM`` in T0(L) - 1 answers OKAY, the write behind it
+       is refused and TRACK follows
+     - in place; failing on the ``ARM`` in T0(L) (known issue)
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept

@@ -331,6 +331,291 @@ task automatic test_mse_rule(string name);
   test_end(name);
 endtask
 
+// First beat of the state shown now, and the beats it has had
+logic [`SEC_STATE_W-1:0] state_seen = '0;
+longint unsigned state_first_beat = 0;
+int state_beats = 0;
+
+always @(posedge clk) begin
+  int beats;
+  beats = (reset || train_state !== state_seen) ? 0 : state_beats;
+  if (!reset && s_sample_valid) begin
+    if (beats == 0) state_first_beat <= cycle;
+    beats++;
+  end
+  state_beats <= beats;
+  state_seen  <= train_state;
+end
+
+// T0(L) of the next visit to a phase of the given length, from its first
+// beat on a regular stream. We wait for INIT first, so that a phase still
+// held by a waiting restart is not taken for the next one.
+task automatic phase_last_beat(logic [`SEC_STATE_W-1:0] phase, int length,
+                               output longint unsigned last);
+  while (train_state !== `SEC_ST_INIT) @(posedge clk);
+  do begin
+    @(posedge clk);
+    #0.1;
+  end while (!(state_seen === phase && state_beats > 0));
+  last = state_first_beat + longint'((half_rate ? 2 : 1) * (length - 1));
+endtask
+
+// Two single writes taken in cycles first and first + 1, with nothing ahead
+// of them, so each is judged in the cycle it is taken
+task automatic write_pair(longint unsigned first, logic [`SEC_MM_ADDR_W-1:0] address_0,
+                          logic [31:0] data_0, logic [`SEC_MM_ADDR_W-1:0] address_1,
+                          logic [31:0] data_1, output logic [1:0] response_0,
+                          output logic [1:0] response_1);
+  int id_0, id_1;
+  response_0 = 2'bxx;
+  response_1 = 2'bxx;
+  wait (mm_jobs.size() == 0 && mm_jobs_done == mm_jobs_issued);
+  u_mm.wait_idle();
+  #0.1;
+  if (cycle >= first) begin
+    fail($sformatf("software still busy in cycle %0d, writes planned from %0d", cycle, first));
+    return;
+  end
+  while (cycle < first) begin
+    @(posedge clk);
+    #0.1;
+  end
+  u_mm.issue_write(address_0, data_0, 4'hf, id_0);
+  u_mm.issue_write(address_1, data_1, 4'hf, id_1);
+  u_mm.wait_done(id_1);
+  if (u_mm.taken_cycle[id_0] != first || u_mm.taken_cycle[id_1] != first + 1)
+    fail($sformatf("writes taken in cycles %0d and %0d, planned for %0d and %0d", u_mm.taken_cycle[id_0],
+                   u_mm.taken_cycle[id_1], first, first + 1));
+  response_0 = u_mm.result_resp[id_0][0];
+  response_1 = u_mm.result_resp[id_1][0];
+endtask
+
+// The restart of a failed check shows INIT from T0(L) + 1, after a phase of
+// its full length, so the command in T0(L) met the cycle the rule names
+task automatic restart_seen(logic [`SEC_STATE_W-1:0] phase, int length, longint unsigned last,
+                            string what);
+  int count = state_visits.size();
+  if (count < 2 || state_visits[count-1].state !== `SEC_ST_INIT || state_visits[count-1].cycle != last + 1 ||
+      state_visits[count-2].state !== phase || state_visits[count-2].beats != length)
+    fail($sformatf("%s: INIT not shown from T0(L) + 1 = %0d after %0d beats of %s", what, last + 1, length,
+                   state_name(phase)));
+endtask
+
+// Restarts of a failed CANCEL or EQUALIZE check, 400 MBd, master, with a
+// receive set in the shadow windows. In each round a SWAP is taken in
+// T0(L) + slot and a shadow FFE write in the cycle after it. A SWAP judged
+// before T0(L) is taken, and the restart then waits for the swap. From
+// T0(L) on the INIT that shows next counts as running, so the SWAP is
+// refused and the write behind it lands.
+localparam int RESTART_PHASE_BEATS = 300;
+localparam int RESTART_FIRST_SLOT = -2;
+localparam int RESTART_LAST_SLOT = 2;
+// Beats after which a SWAP taken by mistake would have ended
+localparam int RESTART_SWAP_BEATS = 200;
+localparam logic [`SEC_MM_ADDR_W-1:0] RESTART_FFE_WORD = `SEC_SHADOW_BASE + `SEC_OFS_FFE + 3;
+
+task automatic swap_restart_round(logic [`SEC_STATE_W-1:0] phase, int slot, int round);
+  longint unsigned last;
+  logic [1:0] swap_response, write_response, swap_expected, write_expected;
+  logic [31:0] status;
+  logic [31:0] written = coef_extend(32'h0_1111 * (round + 1));
+  string what = $sformatf("%s check failing, SWAP in T0(L) %0d", state_name(phase), slot);
+
+  phase_last_beat(phase, RESTART_PHASE_BEATS, last);
+  mm_write(`SEC_REG_IRQ_STATUS, 32'd1 << `SEC_IRQ_SWAP_DONE);
+  write_pair(last + longint'(slot), `SEC_REG_CMD, swap_command(`SEC_SWAP_RX), RESTART_FFE_WORD, written,
+             swap_response, write_response);
+  swap_expected  = slot < 0 ? `SEC_RESP_OKAY : `SEC_RESP_SLVERR;
+  write_expected = slot < 0 ? `SEC_RESP_SLVERR : `SEC_RESP_OKAY;
+  $display("%s: T0(L) %0d, SWAP answered %b, shadow write answered %b", what, last, swap_response,
+           write_response);
+  if (swap_response !== swap_expected)
+    fail($sformatf("%s: SWAP answered %b, expected %b", what, swap_response, swap_expected));
+  if (write_response !== write_expected)
+    fail($sformatf("%s: shadow write in the next cycle answered %b, expected %b", what, write_response,
+                   write_expected));
+  if (slot < 0) begin
+    swap_wait_done();
+    return;
+  end
+
+  restart_seen(phase, RESTART_PHASE_BEATS, last, what);
+  mm_check(RESTART_FFE_WORD, written);
+  wait_beats(RESTART_SWAP_BEATS);
+  mm_read(`SEC_REG_STATUS, status);
+  if (status[`SEC_STAT_SWAP_PENDING]) fail($sformatf("%s: SWAP_PENDING high", what));
+  mm_read(`SEC_REG_IRQ_STATUS, status);
+  if (status[`SEC_IRQ_SWAP_DONE]) fail($sformatf("%s: SWAP_DONE set, a swap ran", what));
+endtask
+
+task automatic test_swap_restart_check(string name);
+  logic [31:0] ctrl;
+  int round = 0;
+  test_begin({name, ".trace"});
+  max_cycles = 30000;
+  if (THP != 0) begin
+    thp_line_setup("mid", 400);
+    u_far.follow_state = 1'b1;
+    u_pcs.follow_state = 1'b1;
+  end else begin
+    training_line("mid", 400);
+  end
+  training_short(RESTART_PHASE_BEATS);
+  mm_write(`SEC_REG_CANCEL_CHECK, 32'd31);
+  ctrl = ctrl_training(400, 1'b1, 1'b1);
+  ctrl[`SEC_CTRL_AUTO_START] = 1'b1;
+  ctrl[`SEC_CTRL_AUTO_RETRAIN] = 1'b1;
+  ctrl_write(ctrl);
+  stream_start();
+  training_start();
+
+  for (int slot = RESTART_FIRST_SLOT; slot <= RESTART_LAST_SLOT; slot++)
+    swap_restart_round(`SEC_ST_CANCEL, slot, round++);
+
+  // CANCEL passes on any progress from here on, and EQUALIZE fails
+  mm_write(`SEC_REG_CANCEL_CHECK, 32'd0);
+  mm_write(`SEC_REG_MSE_EQ, 32'd0);
+  for (int slot = RESTART_FIRST_SLOT; slot <= RESTART_LAST_SLOT; slot++)
+    swap_restart_round(`SEC_ST_EQUALIZE, slot, round++);
+  check_counts();
+  test_end(name);
+endtask
+
+// THP build: EXCHANGE ends without our arm in time, with PARTNER_ARMED set,
+// and fails. An ARM judged in T0(L) is refused like a SWAP there, so a
+// shadow precoder write in the next cycle lands. The last round arms in
+// T0(L) - 1 and enters TRACK with the armed swap.
+localparam int ARM_EXCHANGE_BEATS = 256;
+localparam logic [`SEC_MM_ADDR_W-1:0] ARM_PRECODER_WORD = `SEC_SHADOW_BASE + `SEC_OFS_THP + 21;
+
+task automatic test_arm_restart_exchange(string name);
+  int slots[4] = '{2, 1, 0, -1};
+  logic [31:0] ctrl;
+  test_begin({name, ".trace"});
+  max_cycles = 30000;
+  thp_line_setup("mid", 400);
+  u_far.follow_state = 1'b1;
+  u_pcs.follow_state = 1'b1;
+  training_short(RESTART_PHASE_BEATS);
+  mm_write(`SEC_REG_EXCHANGE_LEN, ARM_EXCHANGE_BEATS);
+  ctrl = ctrl_training(400, 1'b1, 1'b1);
+  ctrl[`SEC_CTRL_AUTO_START] = 1'b1;
+  ctrl[`SEC_CTRL_AUTO_RETRAIN] = 1'b1;
+  ctrl_write(ctrl);
+  stream_start();
+  training_start();
+
+  foreach (slots[round]) begin
+    longint unsigned last;
+    logic [1:0] arm_response, write_response, arm_expected, write_expected;
+    logic [31:0] status;
+    logic [31:0] written = coef_extend(32'h0_1111 * (round + 1));
+    string what = $sformatf("EXCHANGE without our arm, ARM in T0(L) %0d", slots[round]);
+
+    phase_last_beat(`SEC_ST_EXCHANGE, ARM_EXCHANGE_BEATS, last);
+    mm_write(`SEC_REG_LINK, 32'h1);
+    write_pair(last + longint'(slots[round]), `SEC_REG_CMD, 32'd1 << `SEC_CMD_ARM, ARM_PRECODER_WORD, written,
+               arm_response, write_response);
+    arm_expected   = slots[round] < 0 ? `SEC_RESP_OKAY : `SEC_RESP_SLVERR;
+    write_expected = slots[round] < 0 ? `SEC_RESP_SLVERR : `SEC_RESP_OKAY;
+    $display("%s: T0(L) %0d, ARM answered %b, shadow precoder write answered %b", what, last, arm_response,
+             write_response);
+    if (arm_response !== arm_expected)
+      fail($sformatf("%s: ARM answered %b, expected %b", what, arm_response, arm_expected));
+    if (write_response !== write_expected)
+      fail($sformatf("%s: shadow precoder write in the next cycle answered %b, expected %b", what,
+                     write_response, write_expected));
+    if (slots[round] < 0) begin
+      wait_state(`SEC_ST_TRACK, ARM_EXCHANGE_BEATS);
+      if (state_visits[$].cycle != last + 1)
+        fail($sformatf("%s: TRACK from cycle %0d, expected %0d", what, state_visits[$].cycle, last + 1));
+      swap_wait_done();
+    end else begin
+      restart_seen(`SEC_ST_EXCHANGE, ARM_EXCHANGE_BEATS, last, what);
+      mm_read(`SEC_REG_STATUS, status);
+      if (status[`SEC_STAT_PRECODER_ARMED]) fail($sformatf("%s: PRECODER_ARMED set", what));
+      mm_check(ARM_PRECODER_WORD, written);
+    end
+  end
+  wait_beats(400);
+  check_counts();
+  test_end(name);
+endtask
+
+// THP build: a shadow precoder write taken in T0(L) - 2 and ARM in
+// T0(L) - 1, L the last beat of an EXCHANGE with PARTNER_ARMED set. Both are
+// in time, so TRACK follows and the written word must be in one bank after
+// the armed swap: live with the swap taking it, or shadow with the write
+// landing after the exchange.
+localparam int LATE_EXCHANGE_BEATS = 256;
+localparam logic [`SEC_WIN_OFS_W-1:0] LATE_OFFSET = `SEC_OFS_THP + 21;
+localparam logic [31:0] LATE_VALUE = 32'h0001_f092;
+
+task automatic test_write_before_late_arm(string name, int rate);
+  longint unsigned last;
+  logic [1:0] write_response, arm_response;
+  logic [31:0] live, shadow, kept;
+  mm_word_t full_set[$], live_set[$], shadow_set[$];
+  int late_index = -1;
+  bit swap_took;
+  test_begin({name, ".trace"});
+  max_cycles = 30000;
+  thp_line_setup("mid", rate);
+  u_far.follow_state = 1'b1;
+  u_pcs.follow_state = 1'b1;
+  training_short(RESTART_PHASE_BEATS);
+  mm_write(`SEC_REG_EXCHANGE_LEN, LATE_EXCHANGE_BEATS);
+  ctrl_write(ctrl_training(rate, 1'b1, 1'b1));
+  full_set = coef_set;
+  foreach (full_set[i])
+    if (is_precoder_word(full_set[i].address)) begin
+      if (full_set[i].address[`SEC_WIN_OFS_W-1:0] == LATE_OFFSET) late_index = live_set.size();
+      live_set.push_back(full_set[i]);
+      shadow_set.push_back('{full_set[i].address, 32'h0});
+    end
+  if (late_index < 0) fail("the precoder set has no word at the written offset");
+  kept = live_set[late_index].data;
+  stream_start();
+  training_start();
+
+  // Software in EXCHANGE: the partner has armed, our set waits in the shadow bank
+  phase_last_beat(`SEC_ST_EXCHANGE, LATE_EXCHANGE_BEATS, last);
+  mm_write(`SEC_REG_LINK, 32'h1);
+  mm_check(`SEC_SHADOW_BASE | LATE_OFFSET, kept);
+  mm_check(`SEC_LIVE_BASE | LATE_OFFSET, 32'h0);
+  write_pair(last - 2, `SEC_SHADOW_BASE | LATE_OFFSET, LATE_VALUE, `SEC_REG_CMD, 32'd1 << `SEC_CMD_ARM,
+             write_response, arm_response);
+  $display("T0(L) %0d: shadow precoder write answered %b, ARM answered %b", last, write_response,
+           arm_response);
+  if (write_response !== `SEC_RESP_OKAY)
+    fail($sformatf("shadow precoder write in T0(L) - 2 answered %b", write_response));
+  if (arm_response !== `SEC_RESP_OKAY) fail($sformatf("ARM in T0(L) - 1 answered %b", arm_response));
+  wait_state(`SEC_ST_TRACK, 2 * LATE_EXCHANGE_BEATS);
+  if (exchange_last_cycle != last || state_visits[$].cycle != last + 1)
+    fail($sformatf("last EXCHANGE beat in %0d and TRACK from %0d, expected T0(L) %0d", exchange_last_cycle,
+                   state_visits[$].cycle, last));
+  swap_wait_done();
+
+  // Either bank may hold the word, and the rest of both banks must agree
+  mm_read(`SEC_LIVE_BASE | LATE_OFFSET, live);
+  mm_read(`SEC_SHADOW_BASE | LATE_OFFSET, shadow);
+  swap_took = live === LATE_VALUE;
+  $display("after the armed swap: live word %h, shadow word %h (written %h, shadow before %h), %s", live,
+           shadow, LATE_VALUE, kept, swap_took ? "the swap took the write" : "the write kept for the shadow bank");
+  if (swap_took) live_set[late_index].data = LATE_VALUE;
+  else shadow_set[late_index].data = LATE_VALUE;
+  if (live !== live_set[late_index].data || shadow !== shadow_set[late_index].data)
+    fail($sformatf("written word %h in neither bank: live %h, shadow %h", LATE_VALUE, live, shadow));
+  coef_set = live_set;
+  coef_set_verify(`SEC_LIVE_BASE, "live precoder after the armed swap");
+  coef_set = shadow_set;
+  coef_set_verify(`SEC_SHADOW_BASE, "shadow precoder after the armed swap");
+  coef_set = full_set;
+  wait_beats(400);
+  check_counts();
+  test_end(name);
+endtask
+
 task automatic run_error_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -341,6 +626,11 @@ task automatic run_error_test(string name, output bit found);
     name == "top_swap_after_reset": test_swap_after_reset(name);
     name == "top_swap_restart_fire": test_swap_restart_fire(name);
     name == "top_mse_rule": test_mse_rule(name);
+    name == "top_swap_restart_check": test_swap_restart_check(name);
+    name == "top_thp_swap_restart_check": test_swap_restart_check(name);
+    name == "top_thp_arm_restart_exchange": test_arm_restart_exchange(name);
+    name == "top_thp_write_before_late_arm_400": test_write_before_late_arm(name, 400);
+    name == "top_thp_write_before_late_arm_200": test_write_before_late_arm(name, 200);
     default: found = 1'b0;
   endcase
 endtask

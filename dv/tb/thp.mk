@@ -11,7 +11,9 @@ TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_froze
                  top_thp_irq_overflow top_thp_track_long_400 top_thp_track_long_200 top_thp_track_lock_loss \
                  top_thp_track_long_400_reset top_thp_track_hold_short_400 top_thp_track_hold_mid_400 \
                  top_thp_track_step_after_cancel top_thp_track_ppm_200 top_thp_track_ppm_lock \
-                 top_thp_precoder_gap_400 top_thp_precoder_double_200 top_thp_tfb_dither
+                 top_thp_precoder_gap_400 top_thp_precoder_double_200 top_thp_tfb_dither \
+                 top_thp_swap_restart_check top_thp_arm_restart_exchange \
+                 top_thp_write_before_late_arm_400 top_thp_write_before_late_arm_200
 TESTS += $(TOP_TESTS_THP)
 
 TB_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
