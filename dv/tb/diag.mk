@@ -1,7 +1,8 @@
 # Diagnostics snapshot tests
 
 TOP_TESTS_DIAG := top_diag_capture_400 top_diag_capture_200 top_diag_reflections_full \
-                  top_impulse_diag_400 top_impulse_diag_200 top_capture_back_to_back
+                  top_impulse_diag_400 top_impulse_diag_200 top_capture_back_to_back \
+                  top_diag_capture_reset top_diag_capture_gap
 TESTS += $(TOP_TESTS_DIAG)
 
 # The reflection test runs at 200 MBd on the full build, whose 320 echo taps

@@ -420,6 +420,304 @@ task automatic test_capture_back_to_back(string name, int rate);
   test_end(name);
 endtask
 
+// Snapshot timing around a stretch without beats. The group read of sample j
+// is presented in T0(j + 31) + 16, and j0 is the first sample of the tap's
+// group whose read comes in e + 4 or later, counting from j = -31.
+localparam int DIAG_READ_LAG = 31;
+localparam int DIAG_READ_DELAY = 16;
+localparam int DIAG_SETTLE = 4;
+localparam int DIAG_NO_SAMPLE = -(1 << 30);
+
+function automatic int diag_rule_j0(int first, longint unsigned act);
+  int used_first = (first >= ECHO_TAPS) ? 0 : first;
+  for (int m = 0; m < sample_cycles.size(); m++) begin
+    int j = m - DIAG_READ_LAG;
+    if (((j - used_first) % 8 + 8) % 8 == 0 && sample_cycles[m] + DIAG_READ_DELAY >= act + DIAG_SETTLE)
+      return j;
+  end
+  return DIAG_NO_SAMPLE;
+endfunction
+
+// Header symbol 1 of the last packet
+function automatic int diag_packet_j0();
+  int length = int'(u_diag_sink.packet_length[$]);
+  int last = u_diag_sink.packet_data.size() - 1;
+  return int'(u_diag_sink.packet_data[last-length+1][95:64]);
+endfunction
+
+// Planned MM writes and stream edges of one case, as cycle offsets from the
+// edge the plan starts on. A write issued after edge k is taken in k + 1
+// and acts in k + 4, and stream_on changed after edge k moves the first
+// beat it touches to k + 2.
+typedef struct {
+  int offset;
+  int kind;
+  logic [`SEC_MM_ADDR_W-1:0] address;
+  logic [31:0] data;
+} diag_step_t;
+
+localparam int DIAG_STEP_WRITE = 0;
+localparam int DIAG_STEP_STREAM_OFF = 1;
+localparam int DIAG_STEP_STREAM_ON = 2;
+
+// Runs the plan and returns the cycle each write was taken in
+task automatic diag_plan_run(diag_step_t steps[$], output longint unsigned taken[$]);
+  int ids[$];
+  int last = 0;
+  foreach (steps[i]) if (steps[i].offset > last) last = steps[i].offset;
+  taken.delete();
+  for (int offset = 0; offset <= last; offset++) begin
+    if (offset > 0) begin
+      @(posedge clk);
+      #0.1;
+    end
+    foreach (steps[i]) begin
+      if (steps[i].offset != offset) continue;
+      case (steps[i].kind)
+        DIAG_STEP_STREAM_OFF: stream_on = 1'b0;
+        DIAG_STEP_STREAM_ON: stream_on = 1'b1;
+        default: begin
+          int id;
+          u_mm.issue_write(steps[i].address, steps[i].data, 4'hf, id);
+          ids.push_back(id);
+        end
+      endcase
+    end
+  end
+  foreach (ids[i]) begin
+    u_mm.wait_done(ids[i]);
+    taken.push_back(u_mm.taken_cycle[ids[i]]);
+  end
+endtask
+
+// Starts the plan on an edge with no MM command queued or outstanding
+task automatic diag_plan_align();
+  wait (mm_jobs.size() == 0 && mm_jobs_done == mm_jobs_issued);
+  u_mm.wait_idle();
+  @(posedge clk);
+  #0.1;
+endtask
+
+function automatic diag_step_t diag_write_step(int offset, logic [`SEC_MM_ADDR_W-1:0] address, logic [31:0] data);
+  return '{offset, DIAG_STEP_WRITE, address, data};
+endfunction
+
+function automatic diag_step_t diag_stream_step(int offset, bit on);
+  return '{offset, on ? DIAG_STEP_STREAM_ON : DIAG_STEP_STREAM_OFF, '0, '0};
+endfunction
+
+// Checks the packet header against the rule and returns the rule's j0
+task automatic diag_j0_check(int first, longint unsigned act, string what, output int expected);
+  int seen = diag_packet_j0();
+  expected = diag_rule_j0(first, act);
+  if (expected == DIAG_NO_SAMPLE) fail($sformatf("%s: no sample qualifies for j0", what));
+  else if (seen != expected)
+    fail($sformatf("%s: header j0 %0d, expected %0d (capture acts in %0d, first beat in %0d)", what, seen,
+                   expected, act, sample_cycles.size() ? sample_cycles[0] : 0));
+endtask
+
+// Captures that act while the line is quiet after a one-cycle reset, or in
+// its first beats. Each case gives FIRST and the cycles from the capture's
+// action to the first beat.
+typedef struct {
+  int first;
+  int lead;
+} diag_reset_case_t;
+
+task automatic test_capture_after_reset(string name);
+  diag_reset_case_t cases[12] = '{
+      '{59, 6}, '{57, 6}, '{58, 6}, '{60, 6}, '{56, 6}, '{61, 6}, '{63, 6}, '{57, 30},
+      '{58, -12}, '{57, -13}, '{60, -15}, '{59, -20}
+  };
+  test_begin({name, ".trace"});
+  set_rate(400);
+  line_load("mid", 400);
+  u_diag_sink.ready_pattern = 0;
+  u_diag_sink.backpressure_percent = 30;
+
+  foreach (cases[n]) begin
+    int first = cases[n].first;
+    int lead = cases[n].lead;
+    int count = 9 - n % 3;
+    int pair = 1 + n % 3;
+    int expected;
+    int unsigned sent_before = u_diag_sink.packets;
+    longint unsigned taken[$];
+    diag_step_t steps[$];
+    string what = $sformatf("capture %0d after reset (FIRST %0d, first beat %0d cycles after it acts)", n,
+                            first, lead);
+
+    // One reset cycle, with the stream stopped at the edge that raises it
+    @(posedge clk);
+    stream_on <= 1'b0;
+    reset <= 1'b1;
+    @(posedge clk);
+    reset <= 1'b0;
+    #0.1;
+    u_decision_sink.clear();
+    u_txdac_sink.clear();
+    mm_write(`SEC_REG_CAPTURE_CFG, diag_capture_cfg(pair, first, count));
+    u_diag_sink.expected_headers.push_back(diag_header(pair, first, count));
+    u_diag_sink.packets_expected++;
+
+    diag_plan_align();
+    steps.push_back(diag_write_step(lead >= -2 ? 0 : -2 - lead, `SEC_REG_CMD, 32'd1 << `SEC_CMD_CAPTURE));
+    steps.push_back(diag_stream_step(lead >= -2 ? 2 + lead : 0, 1'b1));
+    diag_plan_run(steps, taken);
+    diag_capture_finish(sent_before, what, 1'b1, 400);
+    if (sample_cycles.size() == 0 || longint'(sample_cycles[0]) - longint'(taken[0] + 3) != longint'(lead))
+      fail($sformatf("%s: first beat not where planned", what));
+    diag_j0_check(first, taken[0] + 3, what, expected);
+    $display("%s: j0 %0d by the rule, %0d in the header", what, expected, diag_packet_j0());
+  end
+
+  // Past the flush, so the model check has decisions to compare
+  wait_beats(FLUSH + 200);
+  stream_stop();
+  check_counts();
+  test_end(name);
+endtask
+
+// Captures around a gap in both streams at 400 MBd, on a line adapting in
+// CANCEL. Gap g leaves beat i - 1 in cycle k + 1 and beat i in k + g + 2, and
+// the capture acts d cycles after beat i - 1. The target t picks FIRST so
+// that the rule's j0 is sample i + t - 31, the read t after the gap.
+typedef struct {
+  int gap;
+  int delay;
+  int target;
+} diag_gap_case_t;
+
+// Position of the first read after beat i - 1 that a capture acting d
+// cycles after it may take
+function automatic int diag_gap_first_read(int gap, int delay);
+  if (delay <= DIAG_READ_DELAY - DIAG_SETTLE) return delay - (DIAG_READ_DELAY - DIAG_SETTLE + 1);
+  return (delay - gap - (DIAG_READ_DELAY - DIAG_SETTLE + 1) > 0) ?
+      delay - gap - (DIAG_READ_DELAY - DIAG_SETTLE + 1) : 0;
+endfunction
+
+// Every gap gets a capture in its first cycle, one in its last and one 13
+// to 15 cycles after beat i - 1. Targets cycle through the first four reads
+// after the gap where the rule allows them.
+function automatic void diag_gap_cases(ref diag_gap_case_t cases[$]);
+  int gaps[10] = '{2, 3, 5, 6, 7, 9, 12, 13, 17, 21};
+  int turn = 0;
+  cases.delete();
+  foreach (gaps[n]) begin
+    int g = gaps[n];
+    int delays[3] = '{1, g, 13 + g % 3};
+    foreach (delays[m]) begin
+      int low = diag_gap_first_read(g, delays[m]);
+      int high = low + 7;
+      int target;
+      if (low <= 3 && high >= 0) begin
+        int from = low > 0 ? low : 0;
+        int to = high < 3 ? high : 3;
+        target = from + turn % (to - from + 1);
+        turn++;
+      end else begin
+        target = high;
+      end
+      cases.push_back('{g, delays[m], target});
+    end
+  end
+endfunction
+
+// Live echo of one pair in bursts; the model check compares the words.
+task automatic diag_live_pair_read(int pair);
+  for (int first = 0; first < ECHO_TAPS; first += `SEC_MM_MAX_BURST) begin
+    int count = (ECHO_TAPS - first < `SEC_MM_MAX_BURST) ? ECHO_TAPS - first : `SEC_MM_MAX_BURST;
+    u_mm.read_burst(`SEC_LIVE_BASE | (`SEC_OFS_ECHO + `SEC_ECHO_TAPS * pair + first), count);
+  end
+endtask
+
+// After each capture the line is frozen a few updates after the hold ends,
+// before the first update whose residual the gap leaves undefined, and the
+// captured pair's live echo is read: the updates the hold dropped and the
+// ones after it show in those words. A restart then clears the undefined
+// state before the next case.
+task automatic test_capture_gap(string name);
+  int counts[7] = '{9, 4, 6, 1, 5, 2, 3};
+  diag_gap_case_t cases[$];
+  int hits[8] = '{default: 0};
+  int outside = 0;
+  logic [31:0] frozen_ctrl;
+  test_begin({name, ".trace"});
+  training_line("mid", 400);
+  training_short(DIAG_CANCEL_BEATS);
+  mm_write(`SEC_REG_GEAR_LEN_0, 32'h0);
+  step_write(CLASS_ECHO, ROW_CANCEL, DIAG_CANCEL_SHIFT);
+  step_write(CLASS_NEXT, ROW_CANCEL, DIAG_CANCEL_SHIFT);
+  ctrl_write(ctrl_training(400, 1'b1, 1'b1));
+  frozen_ctrl = ctrl_written;
+  frozen_ctrl[`SEC_CTRL_FREEZE] = 1'b1;
+  stream_start();
+  u_diag_sink.ready_pattern = 0;
+  u_diag_sink.backpressure_percent = 20;
+
+  diag_gap_cases(cases);
+  foreach (cases[n]) begin
+    int g = cases[n].gap;
+    int d = cases[n].delay;
+    int t = cases[n].target;
+    int pair = n % PAIRS;
+    int count = counts[n % 7];
+    int beats_before, beat_i, first, last_read, freeze_at, expected;
+    longint unsigned taken[$];
+    diag_step_t steps[$];
+    int unsigned sent_before;
+    string what;
+
+    training_start();
+    wait_state(`SEC_ST_CANCEL, 8 + FLUSH + 100);
+    wait_beats(150);
+
+    // The hold and a few updates after it end before the decision cycle of
+    // beat i + 18, whose residual is the first one the gap leaves undefined.
+    if (t + count > 13) count = 13 - t;
+    diag_plan_align();
+    beats_before = sample_cycles.size();
+    beat_i = beats_before + 4;
+    first = 8 * ((3 * n) % 6) + ((beat_i + t - DIAG_READ_LAG) % 8 + 8) % 8;
+    what = $sformatf("capture %0d (gap %0d, acting %0d cycles after the last beat before it, FIRST %0d, COUNT %0d)",
+                     n, g, d, first, count);
+    last_read = t + count - 1;
+    freeze_at = (last_read >= 0 ? g + 2 + last_read : 2 + last_read) + DIAG_READ_DELAY - 1 + 5;
+    sent_before = u_diag_sink.packets;
+    u_diag_sink.expected_headers.push_back(diag_header(pair, first, count));
+    u_diag_sink.packets_expected++;
+    steps.push_back(diag_stream_step(3, 1'b0));
+    steps.push_back(diag_stream_step(3 + g, 1'b1));
+    steps.push_back(diag_write_step(d - 1, `SEC_REG_CAPTURE_CFG, diag_capture_cfg(pair, first, count)));
+    steps.push_back(diag_write_step(d, `SEC_REG_CMD, 32'd1 << `SEC_CMD_CAPTURE));
+    steps.push_back(diag_write_step(3 + freeze_at - 4, `SEC_REG_CTRL, frozen_ctrl));
+    diag_plan_run(steps, taken);
+    diag_capture_finish(sent_before, what, 1'b0, 400);
+    if (sample_cycles.size() < beat_i + 1 || sample_cycles[beat_i-1] != taken[1] + 3 - d ||
+        sample_cycles[beat_i] != sample_cycles[beat_i-1] + g + 1)
+      fail($sformatf("%s: gap or capture not where planned", what));
+    diag_j0_check(first, taken[1] + 3, what, expected);
+    if (expected != DIAG_NO_SAMPLE) begin
+      int read = expected + DIAG_READ_LAG - beat_i;
+      if (read >= 0 && read < 8) hits[read]++;
+      else outside++;
+      $display("%s: j0 %0d by the rule (read %0d after the gap), %0d in the header", what, expected, read,
+               diag_packet_j0());
+    end
+    diag_live_pair_read(pair);
+    ctrl_write(ctrl_written);
+  end
+
+  // The sweep must reach each of the first four reads after the gap
+  for (int read = 0; read < 4; read++)
+    if (hits[read] == 0) fail($sformatf("no case put j0 on read %0d after the gap", read));
+  if (outside == 0) fail("no case put j0 before the gap");
+
+  stream_stop();
+  check_counts();
+  test_end(name);
+endtask
+
 task automatic run_diag_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -429,6 +727,8 @@ task automatic run_diag_test(string name, output bit found);
     name == "top_impulse_diag_400": test_impulse_diag(name, 400);
     name == "top_impulse_diag_200": test_impulse_diag(name, 200);
     name == "top_capture_back_to_back": test_capture_back_to_back(name, 400);
+    name == "top_diag_capture_reset": test_capture_after_reset(name);
+    name == "top_diag_capture_gap": test_capture_gap(name);
     default: found = 1'b0;
   endcase
 endtask
