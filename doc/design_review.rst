@@ -696,3 +696,18 @@ yet, and the row stays open until that test passes.
        phase or a search over it.
      - ``dv/model/turns.py``; planned: the loop-timed start-up and
        ``make link-sweep``
+   * - 50
+     - Row 25 left out a restart that fires at once. A failed check, a
+       divergence, the lock count or a rate change with no swap pending
+       also shows INIT in the next cycle without a command, so a ``SWAP``
+       or ``ARM`` judged in that cycle was accepted and the swap ran
+       beside INIT, or the arm was set into it.
+     - high
+     - ``init_due`` also rises for such a restart when it goes to INIT.
+       The refusal now depends on the phase checks of the same cycle, so
+       the path runs from sec_train into sec_csr in one cycle, which only
+       the whole-block timing covers.
+     - ``train_checks_400``, ``top_swap_restart_check``,
+       ``top_thp_swap_restart_check``, ``top_thp_arm_restart_exchange``,
+       the checkers' ``a_init_due``, ``a_swap_not_in_init`` and
+       ``a_arm_not_in_init``

@@ -773,9 +773,10 @@ after ``reset``, where L is the longest lag of its feedback terms, the
 larger of ``SEC_DFE_TAPS`` (``SEC_THP_TAPS`` in the THP build) and
 ``SEC_FEXT_TAPS + 1``. L is 24 at full size, so decisions 0 to 487 are
 held. A held decision shows its index and soft value on ``m_decision`` as
-usual, but its level enters every DFE, FEXT and training feedback term as 0
-(``dec_level`` carries 0), and in the DFE build its error is taken against
-level 0. The MSE average takes that error in IDLE. We hold these decisions
+usual, but its level enters every DFE and FEXT term as 0 (``dec_level`` carries
+0), and in the DFE build its error is taken against level 0. The training
+feedback filter of the THP build takes a held decision as the positive
+level. The MSE average takes that error in IDLE. We hold these decisions
 because they are sliced from unreset chain registers, and in gate-level
 simulation a power-up value that reached the feedback loops would stay
 there, since a zero coefficient times an unknown level is unknown. No term
@@ -2385,9 +2386,12 @@ does a ``SWAP`` judged in the cycle a waiting ``START`` acts. A ``CAPTURE``
 judged right after an accepted ``SWAP`` meets ``SWAP_PENDING``, which is
 already high. ``HALT`` claims nothing. INIT that starts without a command
 counts as running from the cycle before it shows, so a ``SWAP`` judged in
-the first cycle after ``reset`` with ``CTRL.AUTO_START`` set, or in the cycle
-in which a restart that waited for a swap fires (to INIT or to IDLE),
-answers SLAVEERROR.
+the first cycle after ``reset`` with ``CTRL.AUTO_START`` set, in the cycle
+in which a restart that waited for a swap fires (to INIT or to IDLE), or in
+the cycle in which a failed check, a divergence, the lock count or a rate
+change restarts training into INIT at once (``CTRL.AUTO_RETRAIN`` set and no
+``HALT`` acting), answers SLAVEERROR. A restart that goes to IDLE at once
+starts no INIT, so a ``SWAP`` judged with it is accepted.
 
 A ``CTRL`` write beat that takes effect in cycle e changes ``RATE`` if its
 bit 0 differs from ``CTRL.RATE`` as it stands in e - 1 and byte lane 0 is
@@ -3383,8 +3387,10 @@ Where requests meet
      - the armed swap is cancelled in the first cycle of INIT or IDLE and
        never starts
    * - ``ARM`` and the last beat of EXCHANGE
-     - an ``ARM`` judged in cycle ``T0(L)`` or later is too late, the
-       exchange fails and training restarts
+     - an ``ARM`` judged in cycle ``T0(L)`` or later is too late and the
+       exchange fails. One judged in ``T0(L)`` answers SLAVEERROR when the
+       failure restarts training into INIT, because that INIT counts as
+       running from ``T0(L)``, and sets no arm
    * - shadow precoder write judged before ``ARM`` and the armed swap
      - the swap takes the write at both rates, also when it takes effect in
        ``T0(L) + 1``
@@ -3572,6 +3578,12 @@ Adaptation, training and diagnostics talk over these signals:
      - sec_csr
      - as held
      - state is INIT
+   * - ``init_due``
+     - sec_train
+     - sec_csr
+     - same cycle
+     - INIT shows in the next cycle without a command, from the phase
+       checks of this cycle, so the path crosses both units in one cycle
    * - ``init_start``
      - sec_train
      - sec_adapt

@@ -175,7 +175,8 @@ module sec_slicer_lane (
 
   // S3: tap 1 by speculation
   // Candidate i assumes the previous decision had index i. The zero level
-  // only occurs before the first decision after reset.
+  // occurs only before the first decision after reset and while the slicer
+  // holds its first decisions.
   reg [Z_W-1:0] candidate[0:15];
   reg [IDX_W-1:0] candidate_index[0:15];
   reg [PROD_W-1:0] multiple;

@@ -218,7 +218,7 @@ the THP tests can start (38 minutes in that run).
 | `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy or SymbiYosys proof, up to `MUTANT_JOBS` (4) at a time, the unit testbenches that build slowest first |
 | `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` and `pnr-gate-top` |
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, both streams running with every interrupt cause enabled, failing on any unknown control output or on `irq` high |
-| `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values, because the slicer's unreset decision history would otherwise keep unknown values in the DFE loop |
+| `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values (dv/gate/sec_gate_flops.v) |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
 | `make startup-rtl-full` | the same run on to 50,000 master TRACK beats, then every live echo and NEXT word of both ports read over MM and judged by `python3 -m dv.model.link_cancel` against the cable model, failing on any pair below 45 dB; outside `make test`, about 14 minutes with the build |
 | `make link-sweep [SWEEP_OFFSETS="..."] [SWEEP_ROUND_TRIPS="..."] [SWEEP_PRODUCT=1] [SWEEP_CABLES="..."] [SWEEP_RATES="..."] [SWEEP_BUILDS="..."] [SWEEP_JOBS=4] [SWEEP_CHECK_JOBS=2] [SWEEP_PPM=0]` | the two linked ports from reset values, the slave starting -56 to 64 codes off in steps of 8 at a whole-symbol round trip and the round trip 0 to 112 codes over whole symbols in steps of 16 with the slave at offset 0 (`SWEEP_PRODUCT=1` runs every pair of the two), DFE and THP builds, the three cables at both rates, up to four simulations and two model checks at a time, one line per case, failing on any failing case; outside `make test`. A case takes about 1.5 minutes of simulation on an idle machine and about 3 minutes for each port's model check, so the default 276 cases take about 14 hours with four simulations and two checks at a time |
@@ -420,7 +420,7 @@ specification.
 | sec_train_fb (the training feedback filter of one pair) at full size, worst setup slack | +875.5 ps, 20,323 cells, 2,642.4 um2 | `make synth UNIT=sec_train_fb` |
 | sec_slicer_bank at its layout size (8 DFE taps), worst setup slack | +543.6 ps, 23,591 cells, 3,030.2 um2 | `make synth UNIT=sec_slicer_bank PARAMS="-set DFE_TAPS=8"` |
 | Whole block, THP build, place-and-route sizes, worst setup slack (earlier RTL, not yet synthesized on the present one) | +132.9 ps, 1,091,035 cells, 136,175.4 um2 (a modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 10 min and 4.7 GB with the DFE build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +285.9 ps, 687,611 cells, 87,580.7 um2 (a management register of sec_csr to a slicer lane's `z2_reg`), 39 min and 3.3 GB with a layout and test builds beside it | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack | +373.0 ps, 687,731 cells, 87,642.1 um2 (a management register of sec_csr to a pair monitor's `res_power` in sec_train), 39 min with a layout and test builds beside it | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
@@ -468,13 +468,14 @@ machine ran out of memory.
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
-| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running and every interrupt cause enabled | the whole netlist, synthesized before the slicer held its first decisions, fails: `irq` unknown from cycle 232 after reset, because `IRQ_STATUS.OVF_SLICER` is unknown once the `SEC_FLUSH` hold-off ends (see Known issues); the ID read and the `IRQ_ENABLE` write answered OKAY. With only `sec_slicer` synthesized (the same sizes) and the rest of the block as RTL, the run fails in the same way on the slicer before the hold and passes on the present one, with every control output known and `irq` low for 415 cycles | `make pnr` (`pnr-gate`); the slicer-only runs by hand |
-| The same netlist in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The netlist was synthesized before the THP build's FEXT rebuild was wired, a change made under the THP parameter only. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
+| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running and every interrupt cause enabled | passes: every control output known and `irq` low for 415 cycles after reset; the ID read and the `IRQ_ENABLE` write answered OKAY. The netlist before the slicer held its first decisions failed, with `irq` unknown from cycle 232 | `make pnr` (`pnr-gate`) |
+| An earlier netlist of the DFE build in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The netlist was synthesized before the THP build's FEXT rebuild was wired, a change made under the THP parameter only. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
 
 The reset run above is on the present RTL. The frozen-case run predates the
-acquisition retries, the `ACQ_TRY` register and the lock and divergence
-resets of 0.148 level squared, which change the DFE build too, and has not
-been repeated on the present RTL.
+slicer's hold of its first decisions after reset, the acquisition retries,
+the `ACQ_TRY` register and the lock and divergence resets of 0.148 level
+squared, which change the DFE build too, and has not been repeated on the
+present RTL.
 
 The whole block is synthesized at the place-and-route sizes kept in
 `syn/pnr.mk`: 16 echo taps, 8 NEXT taps, 6 FEXT taps, 12 FFE taps with the
@@ -825,19 +826,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   sec_ffe_pair predates an RTL change as well. The THP build has not been
   synthesized whole since the present RTL, and the frozen-case gate-level
   run has not been repeated.
-- The gate-level reset run has not been repeated on a whole DFE netlist
-  since the slicer holds its first decisions after reset. On the last
-  whole netlist, started from X with every interrupt cause enabled,
-  `IRQ_STATUS.OVF_SLICER` and so `irq` were unknown from cycle 232 after
-  reset, when the `SEC_FLUSH` hold-off of the slicer's events ends. The
-  unknown entered at the first decision, sliced in cycle 14 from the
-  lanes' unreset pipeline, and stayed in the DFE and FEXT loops, because
-  in gates a zero coefficient times an unknown level is unknown. The
-  slicer now keeps level 0 for every decision below `SEC_FLUSH` less its
-  longest feedback lag (the specification's Latency section), and with
-  `sec_slicer` synthesized alone and the rest of the block as RTL the run
-  passes. The THP build's modulo lanes take the same hold and have no
-  gate-level run.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
