@@ -326,6 +326,9 @@ specification.
 | THP master start-up from reset at 64 echo and 32 NEXT taps, mid cable, 400 MBd, reset phase lengths and gears, the testbench carrying the sets as software: decisions, line-driver words, `train_state` and reads | exact against the model, under 1 % symbol errors in the last 8,000 TRACK decisions (0 seen); MSE 0.041 to 0.054 level squared (SNR 32.0 to 33.2 dB) printed, with no bound | `make test` (`top_thp_startup_mid_400`) |
 | THP build's exchange, armed precoder swap and interrupts from a start-up, the testbench playing the partner | exact against the model | `make test` (`top_thp_swap_precoder`, `top_thp_irq_events`, `top_thp_irq_timing`) |
 | Single commands taken in each cycle from T0(L) - 4 to T0(L) + 2 around the armed precoder swap, THP build at 64 echo and 32 NEXT taps, 400 MBd: FFE shadow writes, with `CMD.CAPTURE` in T0(L) - 4, - 2 or 0 | writes judged up to T0(L) answered OKAY and written, later ones SLAVEERROR and not written, every capture answered OKAY, no assertion firing; responses, reads, packets and outputs exact against the model | `make test` (`top_thp_armed_swap_meet`) |
+| `SWAP` (`SWAP_CLASS` 1) judged in each cycle from T0(L) - 2 to T0(L) + 2 of a CANCEL whose check fails (`CANCEL_CHECK.SHIFT` 31) and of an EQUALIZE whose check fails (`MSE_EQ` 0), master, `AUTO_RETRAIN` set, 300-beat phases, both builds at 400 MBd | OKAY up to T0(L) - 1, SLAVEERROR from T0(L) with no swap run (the shadow write taken in the next cycle is written), INIT from T0(L) + 1; traces exact against the model | `make test` (`top_swap_restart_check`, `top_thp_swap_restart_check`) |
+| THP build, `ARM` judged in T0(L) + 2 down to T0(L) - 1 of an EXCHANGE with `PARTNER_ARMED` set | SLAVEERROR and no arm from T0(L) on, where the exchange fails and restarts; OKAY and TRACK in T0(L) - 1; trace exact against the model | `make test` (`top_thp_arm_restart_exchange`) |
+| THP build, a shadow precoder write judged in T0(L) - 2 and `ARM` in T0(L) - 1, both rates | both OKAY, the armed swap takes the written word into the live set (the shadow bank keeps the old live word), line-driver words exact against the model, no assertion firing | `make test` (`top_thp_write_before_late_arm_400`, `top_thp_write_before_late_arm_200`) |
 | Two linked ports from reset values with only role and rate written, short and mid cables at both rates and the long cable at 200 MBd, 64 echo and 32 NEXT taps, the slave starting at the usual phase or 33 codes earlier | both ports in TRACK within the nominal start-up length, the slave locked in TRACK (143 to 158 beats in) and never losing lock over 8,192 beats, at most 1 % symbol errors on each pair over the last 2,048 beats (no wrong decision on the short and mid cables from the usual start or from the early start at 400 MBd, 6 of 8,192 at the master on the long cable), both traces exact against the model | `make test` (`top_link`, `top_link_mid_200`, `top_link_short_400`, `top_link_long_200`, `top_link_early`), and by name (`make test-top_link_short_200`, `make test-top_link_early_200`) |
 | Two linked THP ports from reset values, the testbench carrying each port's set to the other as software, short and mid cables at both rates and the long cable at 200 MBd, the restarts after a late arm or a START while armed, which begin 33 codes earlier | both ports in TRACK with the partner's set live, every state, armed flag and interrupt as specified, both traces exact against the model | `make test` (`top_link_thp`, `top_link_thp_short_400`, `top_link_thp_mid_200`, `top_link_thp_long_200`, `top_link_thp_late_arm`, `top_link_thp_retrain_armed`, `top_link_thp_early`), and by name (`make test-top_link_thp_short_200`) |
 | Two linked ports from reset values at full size (320 echo and 128 NEXT taps), mid cable, 400 MBd, only role and rate written | both ports in TRACK at beat 246,281, the slave locked 158 beats into TRACK and its phase 0 codes from where it started, 0 of 8,192 master and 1 of 8,192 slave decisions wrong in the last 2,048 beats (bound 1 % per pair), both traces exact against the model | `make test-top_link_mid_400_full` |
@@ -434,6 +437,7 @@ and each unit keeps the rest of the cycle for its own tree. Every row below
 has every net routed and no router DRC violation.
 
 The first table holds the layouts of the present RTL under the present SDC.
+sec_csr and sec_slicer_lane have changed since their runs in comments only.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
@@ -442,29 +446,27 @@ The first table holds the layouts of the present RTL under the present SDC.
 | sec_train_fb (the training feedback filter of one pair at its 24 taps, THP build) | 20,323 | 2,644 | 50 % | +582.9 / +1,274.4 ps | +33.3 / +33.4 ps |
 | sec_slicer_bank (`DFE_TAPS=8`, the DFE coefficient banks, level tables and tail of one slicer pair) | 23,591 | 3,081 | 51 % | +173.4 / +897.2 ps | +36.8 / +39.5 ps |
 | sec_fext_victim_rebuilt (`TAPS=6 REBUILT=1 LEVEL_W=13 CHAIN_W=26 SUM_W=30`, the FEXT paths into one pair as the THP build instantiates them) | 32,129 | 4,160 | 51 % | +702.6 / +1,420.8 ps | +51.2 / +38.2 ps |
-| sec_diag (`ECHO_TAPS=16`, the echo snapshot capture and packet source) | 5,804 | 857 | 52 % | +1,257.9 / +1,403.0 ps | +17.4 / +39.1 ps |
+| sec_diag (`ECHO_TAPS=16`, the echo snapshot capture and packet source) | 5,486 | 824 | 53 % | +1,273.8 / +1,405.9 ps | +15.2 / +38.0 ps |
 | sec_timing (the timing loop and lock detector) | 9,889 | 1,215 | 51 % | +517.3 / +1,049.1 ps | +20.7 / +32.6 ps |
 | sec_slicer_modulo (the modulo slicer pipeline of one pair, THP build, placed at 45 % for its 2,008 pins) | 9,644 | 1,143 | 49 % | +84.4 / +1,114.1 ps | +35.5 / +34.6 ps |
 | sec_ingress (trim, clip detection and bulk delay of the four pairs) | 11,919 | 1,590 | 52 % | +1,127.3 / +1,417.2 ps | +23.9 / +44.3 ps |
 | sec_slicer_lane (the slicer pipeline of one pair with the DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, one echo or NEXT chain with the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,421.9 ps | +35.9 / +35.2 ps |
-| sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 22,680 | 2,840 | 51 % | +381.3 / +1,203.0 ps | +38.2 / +35.5 ps |
-| sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
+| sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 23,679 | 2,935 | 50 % | +429.0 / +1,257.8 ps | +20.7 / +33.6 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
-| sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,558 | 3,720 | 51 % | +66.2 / +826.7 ps | +41.1 / +33.2 ps |
 | sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`, the transmit history and regressor reads) | 30,081 | 3,207 | 49 % | +780.5 / +1,186.5 ps | +47.5 / +50.8 ps |
+| sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,146 | 2,974 | 53 % | +799.9 / +1,445.5 ps | +34.6 / +40.7 ps |
+| sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 35,074 | 4,332 | 51 % | +416.0 / +1,306.0 ps | +48.8 / +27.6 ps |
 
-The rows below are earlier layouts, signed off with `reset` at the 500 ps
-of any port. They have not been run again with the reset budget, and
-sec_ffe_pair has changed since its own (its saturation flags now reset), so
-that row describes earlier RTL. The runs of sec_fext_victim and
-sec_ffe_pair with the reset budget were stopped in detail routing when the
-machine ran out of memory.
+The two rows below were laid out with the reset budget on the RTL before
+their units' last change and have not been run again: sec_train now
+announces a restart that fires at once on `init_due`, and sec_adapt brings
+out the decision marks that sec_diag counts.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
-| sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,267 | 2,992 | 53 % | +904.3 / +1,498.8 ps | +33.2 / +45.9 ps |
-| sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 34,598 | 4,284 | 51 % | +319.0 / +1,218.9 ps | +46.9 / +28.5 ps |
+| sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
+| sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,558 | 3,720 | 51 % | +66.2 / +826.7 ps | +41.1 / +33.2 ps |
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
@@ -821,11 +823,19 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   never moved, so the port toggle figures above overstate what the tests
   toggle. By how much has not been measured over a whole coverage run.
 - The layout sign-off is not complete on the present RTL and SDC. Sixteen
-  of the 18 runs of `PNR_UNITS` have been laid out with the reset budget.
-  The other two (sec_fext_victim and sec_ffe_pair) predate it, and
-  sec_ffe_pair predates an RTL change as well. The THP build has not been
-  synthesized whole since the present RTL, and the frozen-case gate-level
-  run has not been repeated.
+  of the 18 runs of `PNR_UNITS` are on it. sec_train and sec_adapt were
+  laid out before their last change and have not been run again. The THP
+  build has not been synthesized whole since the present RTL, and the
+  frozen-case gate-level run has not been repeated. The unit synthesis
+  rows of sec_train, sec_diag, sec_thp, sec_adapt and sec_slicer in
+  Measured results were run before those units' last changes.
+- The refusal of a `SWAP` or `ARM` judged in the cycle a restart fires at
+  once depends on the phase checks of that cycle, so the path runs from
+  sec_train through `init_due` into sec_csr in one cycle. The per-unit
+  port budgets of `syn/constraint.sdc` do not cover a path across two
+  units, so only the whole-block synthesis times it (within the DFE
+  build's +373.0 ps worst slack, before placement). The full-size block
+  and the THP build have not been timed with it.
 - The gate-level runs cover the DFE build only.
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
