@@ -837,6 +837,13 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   build's +373.0 ps worst slack, before placement). The full-size block
   and the THP build have not been timed with it.
 - The gate-level runs cover the DFE build only.
+- sec_diag_chk's `a_hold_covers_read` asks only that some pair's echo
+  updates are held when a snapshot word is taken, not the captured pair,
+  and `a_read_marked` and `a_read_group` follow the adapter's own beat
+  pipeline, so they catch a broken mark or group count but not a wrong
+  j0. The j0 rule and the dropped updates are checked by the model against
+  the top-level traces (`top_diag_capture_reset`, `top_diag_capture_gap`)
+  and by the unit reference (`diag_gap_400`, `diag_gap_200`).
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
   pending, the allowance included, and a read is answered only after the
