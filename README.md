@@ -357,6 +357,8 @@ specification.
 | Every formal task on one core | 850 s beside the tests on a loaded machine | `make formal` |
 | Mutant m073 (the rebuild's 200 MBd tail read from `history_next`) against the unchanged unit, two taps, one rate, no decision in the cycle after a 200 MBd decision | proved equivalent, unbounded (k-induction, depth 3) | `make mutants`, 152 s with the tree copy on a loaded machine |
 | Mutant m071 (no claim of the cycle after a CAPTURE pulse) against the unchanged unit, DFE and THP builds, 16 echo taps | proved equivalent, unbounded (PDR, four tasks) | `make mutants`, 97 s with the tree copy |
+| Snapshots whose capture acts while the line is quiet after a one-cycle `reset`, the first beat 6 to 30 cycles after it or 12 to 20 cycles before, every FIRST mod 8, DFE build at 64 echo taps | j0 by the rule in all 12 captures (-29 for FIRST 59 with the first beat 6 cycles after the capture), packets exact against the model | `make test` (`top_diag_capture_reset`) |
+| Snapshots around gaps of 2 to 21 cycles in CANCEL at 400 MBd, the capture acting in the gap or up to 15 cycles after the last beat before it, j0 on each of the first four reads after a gap and before it | j0 by the rule in all 30 captures, no assertion firing; fails the model check on the captured pair's echo words after the first capture (see Known issues) | `make test` (`top_diag_capture_gap`, known issue) |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model (the check allows one tap) | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering (bound below 0.5), x5.6 without (bound above 1.5) | `make test` (`model_filtered`) |
@@ -403,7 +405,7 @@ specification.
 | sec_adapt at full size, worst setup slack | +209.0 ps, 349,298 cells, 41,247.1 um2 | `make synth UNIT=sec_adapt` |
 | sec_train (DFE build), worst setup slack | +321.3 ps, 41,803 cells, 4,865.8 um2 | `make synth UNIT=sec_train` |
 | sec_timing, worst setup slack | +593.8 ps, 9,889 cells, 1,196.2 um2 | `make synth UNIT=sec_timing` |
-| sec_diag, worst setup slack | +1,524.2 ps, 43,254 cells, 5,694.4 um2 | `make synth UNIT=sec_diag` |
+| sec_diag, worst setup slack | +1,587.0 ps, 45,955 cells, 6,016.5 um2 | `make synth UNIT=sec_diag` |
 | sec_thp (precoder) at full size, worst setup slack | +442.0 ps, 143,203 cells, 17,320.2 um2 | `make synth UNIT=sec_thp` |
 | sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +142.0 ps, 106,871 cells, 13,567.9 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
 | sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +905.8 ps, 24,640 cells, 2,856.7 um2 | `make synth UNIT=sec_adapt_group` |
@@ -412,7 +414,7 @@ specification.
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
 | sec_csr (DFE build), worst setup slack | +987.9 ps, 16,686 cells, 2,249.0 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (one victim pair adapted), worst setup slack | 24,341 cells after synthesis in `make pnr UNIT=sec_adapt`, laid out below; two victim pairs synthesize to 42,072 cells | `make pnr UNIT=sec_adapt` |
-| sec_train at its layout sizes (three pair monitors), worst setup slack | +250.1 ps, 31,558 cells, 3,661.7 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
+| sec_train at its layout sizes (three pair monitors), worst setup slack | +203.0 ps, 31,893 cells, 3,700.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
 | sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +894.7 ps, 30,635 cells, 3,677.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
 | sec_txhist, DFE build, at its layout sizes (lags 0 to 15), worst setup slack | +1,229.2 ps, 30,081 cells | `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set LAG_BITS=4"` |
 | sec_ingress, worst setup slack | +1,073.0 ps, 11,919 cells, 1,548.4 um2 | `make synth UNIT=sec_ingress` |
@@ -827,7 +829,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   laid out before their last change and have not been run again. The THP
   build has not been synthesized whole since the present RTL, and the
   frozen-case gate-level run has not been repeated. The unit synthesis
-  rows of sec_train, sec_diag, sec_thp, sec_adapt and sec_slicer in
+  rows of sec_train at full size, sec_thp, sec_adapt and sec_slicer in
   Measured results were run before those units' last changes.
 - The refusal of a `SWAP` or `ARM` judged in the cycle a restart fires at
   once depends on the phase checks of that cycle, so the path runs from
@@ -837,6 +839,14 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   build's +373.0 ps worst slack, before placement). The full-size block
   and the THP build have not been timed with it.
 - The gate-level runs cover the DFE build only.
+- `top_diag_capture_gap` fails its model check. Around gaps of 2 to 21
+  cycles the snapshot's j0 follows the rule in all 30 captures and no
+  assertion fires, but after the first capture (gap 2, acting one cycle
+  after the last beat before it, j0 before the gap) the captured pair's
+  group-1 echo words differ from the model by what looks like one update,
+  and the snapshot word of tap 9 with them. Whether the design or the
+  model takes the wrong update has not been found. The test runs in the
+  DFE build only.
 - sec_diag_chk's `a_hold_covers_read` asks only that some pair's echo
   updates are held when a snapshot word is taken, not the captured pair,
   and `a_read_marked` and `a_read_group` follow the adapter's own beat
