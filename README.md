@@ -197,12 +197,14 @@ they are compiled without C++ optimization. With a layout run on the
 machine, the full-size THP build and its test took 4 minutes (342 CPU
 seconds, 18 of them in the simulation), where at -Os they took 34 minutes and
 2,725 CPU seconds in an earlier full run. The last full `.ci/run` ran on a
-clean clone on the 8-core machine with other builds and simulations beside
-it, and took 91 minutes (5,463 s): lint and `make test` 81 minutes (24,751
-CPU seconds in the tests, 349 passed and 12 failed, all twelve listed known
-failures), then the mutants, with the coverage merge and elaboration beside
-them, 10 minutes. The reduced THP coverage build is the longest step before
-the THP tests can start (38 minutes in that run).
+clean clone on the 8-core machine with a whole-block synthesis and unit
+syntheses beside it, and took 96 minutes (5,745 s): `make test` ran 364
+passing tests and 13 listed known failures (23,737 CPU seconds in the
+tests), and the mutants, formal proofs and elaboration passed. Its coverage
+step failed on a stale toggle reason (`set_ready` now falls once from its
+power-up value in the random-start tests); with the reason narrowed, the
+coverage report over the same data passes. The reduced THP coverage build
+is the longest step before the THP tests can start.
 
 | Target | What it does |
 | --- | --- |
@@ -377,10 +379,10 @@ specification.
 | Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, at most 27 symbol errors per pair in each interval of 8,192 decisions from the noise (bound 1 % per pair) | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after its line and branch exclusions (dv/coverage/exclusions.txt, one in this build) | 1,276 of 1,276 lines, 748 of 750 branches | `make COVERAGE=1 test`, `make coverage` |
-| Line and branch coverage, THP build (reduced THP top tests and every unit test), after its line and branch exclusions (two in this build) | 1,362 of 1,362 lines, 794 of 796 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after its line and branch exclusions (dv/coverage/exclusions.txt, one in this build) | 1,277 of 1,277 lines, 750 of 752 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests and every unit test), after its line and branch exclusions (two in this build) | 1,359 of 1,359 lines, 796 of 798 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (31 by the DFE top tests, 31 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
-| Module ports toggled on every bit both ways | DFE 995 of 1,010, THP 1,008 of 1,036; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
+| Module ports toggled on every bit both ways | DFE 1,001 of 1,013, THP 1,013 of 1,039; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | Slave start-up from reset values at 400 MBd, mid cable, 64 echo and 32 NEXT taps, then `CTRL.RATE` set to 200 MBd in TRACK with the stream stopped 64 cycles and the far end changing rate with us, retrain at reset values | TRACK 246,024 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.048 to 0.062 level squared, one `retrain_req`, trace exact against the model. The start-up before it reached TRACK at beat 246,025 and lock 30 beats later, with no error over 2,048 beats. The run took 493 s CPU on a loaded machine, and the simulation 341 s wall and 278 s CPU | `make test` (`top_rate_change_retrain`) |
 | THP build, the same slave start-up and rate change, the testbench carrying the sets across EXCHANGE as software and the partner precoding nothing from the change until it has our new set | TRACK 254,216 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.039 to 0.048 level squared, one `retrain_req`, trace exact against the model, which follows `phase_code` up to the rate change and leaves the loop open from there. The start-up before it reached TRACK at beat 254,217 and lock 4,470 beats later, with no error over 2,048 beats. The run took 702 s CPU on a loaded machine, and the simulation 481 s wall and 418 s CPU | `make test` (`top_thp_rate_change_retrain`) |
