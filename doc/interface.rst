@@ -94,11 +94,15 @@ the write undefined rather than finish the old beats at the old rate.
 A beat off the cadence sets ``IRQ_STATUS.CADENCE_ERR``. At 200 MBd that is a
 valid in two consecutive cycles on either sink. At both rates it is a cycle in
 which ``s_sample_valid`` and ``s_txsym_valid`` differ. The beat is processed
-anyway, and the alignment of replicas and decision feedback is then
-undefined until the cadence is regular again for ``SEC_ECHO_TAPS`` + 192
-symbols. At 400 MBd a gap in valid is no error, and it leaves the same
-alignment undefined. The line-driver words follow the precoder recursion over
-beats, gaps or not.
+anyway, and the alignment of replicas, decision feedback and adaptation
+regressors is then undefined until the cadence is regular again for
+``SEC_ECHO_TAPS`` + 192 symbols, so every adaptation update decided in that
+time is undefined. At 400 MBd a gap in valid is no error, and it leaves the
+same alignment undefined from its first cycle: an update decided in a gap
+or after it within that time is undefined even when its residual came
+before the gap, because the regressor is read a fixed number of symbols
+behind the newest transmit symbol. The line-driver words follow the precoder
+recursion over beats, gaps or not.
 
 Ports
 -----
