@@ -457,19 +457,20 @@ sec_csr and sec_slicer_lane have changed since their runs in comments only.
 | sec_slicer_lane (the slicer pipeline of one pair with the DFE tap-1 loop) | 13,458 | 1,541 | 39 % | +542.7 / +1,302.2 ps | +43.0 / +31.8 ps |
 | sec_cancel_chain (`TAPS=16 SWAP_SPAN=24`, one echo or NEXT chain with the full per-tap structure) | 19,439 | 2,476 | 51 % | +561.1 / +1,421.9 ps | +35.9 / +35.2 ps |
 | sec_thp (`TAPS=4`, the precoder loop and carry-save tail) | 23,679 | 2,935 | 50 % | +429.0 / +1,257.8 ps | +20.7 / +33.6 ps |
-| sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
 | sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`, the transmit history and regressor reads) | 30,081 | 3,207 | 49 % | +780.5 / +1,186.5 ps | +47.5 / +50.8 ps |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,146 | 2,974 | 53 % | +799.9 / +1,445.5 ps | +34.6 / +40.7 ps |
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 35,074 | 4,332 | 51 % | +416.0 / +1,306.0 ps | +48.8 / +27.6 ps |
 
-The two rows below were laid out with the reset budget on the RTL before
+The three rows below were laid out with the reset budget on the RTL before
 their units' last change and have not been run again: sec_train now
-announces a restart that fires at once on `init_due`, and sec_adapt brings
-out the decision marks that sec_diag counts.
+announces a restart that fires at once on `init_due`, sec_adapt brings out
+the decision marks that sec_diag counts, and the precoder inside the THP
+build's sec_txhist stores a shadow write in the cycle it arrives.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
+| sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,558 | 3,720 | 51 % | +66.2 / +826.7 ps | +41.1 / +33.2 ps |
 
 | Gate-level check | Result | Measured by |
@@ -826,13 +827,22 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   above it. Bits of wide ports can therefore count as toggled when they
   never moved, so the port toggle figures above overstate what the tests
   toggle. By how much has not been measured over a whole coverage run.
-- The layout sign-off is not complete on the present RTL and SDC. Sixteen
-  of the 18 runs of `PNR_UNITS` are on it. sec_train and sec_adapt were
-  laid out before their last change and have not been run again. The THP
-  build has not been synthesized whole since the present RTL, and the
-  frozen-case gate-level run has not been repeated. The unit synthesis
-  rows of sec_train at full size, sec_thp, sec_adapt and sec_slicer in
-  Measured results were run before those units' last changes.
+- The layout sign-off is not complete on the present RTL and SDC. Fifteen
+  of the 18 runs of `PNR_UNITS` are on it. sec_train, sec_adapt and the THP
+  build's sec_txhist were laid out before their last change and have not
+  been run again. The THP build has not been synthesized whole since the
+  present RTL, and the frozen-case gate-level run has not been repeated.
+  The unit synthesis rows of sec_train at full size, sec_thp, sec_adapt,
+  sec_slicer (both builds), sec_ffe (both sizes), sec_csr and the THP
+  build's sec_txhist at its layout sizes in Measured results were run
+  before those units' last changes.
+- No layout places the logic that the wrappers sec_ffe, sec_slicer, sec_fext
+  and sec_replica hold around the units they instantiate (among it the
+  FFE's residual tree and saturation, the slicer's front pipeline, level
+  tables and held decisions, the FEXT product delay and every coefficient
+  read bus of the four). `PNR_UNITS` lays out only the units below them,
+  so these paths are timed by the whole-block synthesis alone, before
+  placement, and none of them has been routed or hold-checked.
 - The refusal of a `SWAP` or `ARM` judged in the cycle a restart fires at
   once depends on the phase checks of that cycle, so the path runs from
   sec_train through `init_due` into sec_csr in one cycle. The per-unit
