@@ -380,6 +380,14 @@ Top-level tests
        streams at 400 MBd, and beats in two cycles in a row at 200 MBd:
        every ``m_txdac`` word follows the precoder recursion over beats
      - in place
+   * - top_thp_armed_swap_meet
+     - THP build at 64 echo and 32 NEXT taps, 400 MBd, single commands
+       taken in each cycle from T0(L) - 4 to T0(L) + 2 around the armed
+       precoder swap: FFE shadow writes judged up to T0(L) answer OKAY and
+       are written, later ones SLAVEERROR and are not written, a
+       ``CAPTURE`` in T0(L) - 4, - 2 or 0 answers OKAY, no assertion fires,
+       and responses, reads, packets and outputs follow the model
+     - in place
    * - top_thp_write_before_late_arm_400, top_thp_write_before_late_arm_200
      - in an EXCHANGE with ``PARTNER_ARMED`` set, a shadow precoder write
        taken in T0(L) - 2 and ``ARM`` in T0(L) - 1, both answered OKAY.
@@ -387,7 +395,7 @@ Top-level tests
        it) or in the shadow bank (written after the exchange), both banks
        otherwise as the set and the cleared precoder, the line-driver words
        as the model, and no assertion firing
-     - in place; both failing (known issue)
+     - in place
    * - top_thp_tfb_dither
      - master start-up to EXCHANGE with short phases and the EQUALIZE shifts
        of class 4 at 18 to 27, around P = 20, so the training feedback
@@ -486,6 +494,19 @@ Top-level tests
        random ready, SLAVEERROR between captures and swaps, and the latency
        with captures running beside MM bursts, both rates
      - in place
+   * - top_diag_capture_reset
+     - snapshots whose capture acts while the line is quiet after a
+       one-cycle ``reset``, the first beat 6 to 30 cycles after the capture
+       or 12 to 20 cycles before it, FIRST mod 8 of 0 to 5 and 7, DFE build
+       at 64 echo taps: j0 by the rule, packets exact against the model
+     - in place
+   * - top_diag_capture_gap
+     - snapshots around gaps of 2 to 21 cycles in CANCEL at 400 MBd, the
+       capture acting in the gap or up to 15 cycles after the last beat
+       before it, j0 on each of the first four reads after a gap and before
+       it: j0 by the rule, no assertion firing, the trace against the model
+     - in place; failing, because the trace check compares canceller words
+       whose updates a gap leaves undefined (known issue)
    * - top_diag_reflections_full
      - every modeled reflection of the mid cable within one tap of the
        estimate from the channel model, from echo taps the block adapted
@@ -657,14 +678,14 @@ Top-level tests
        OKAY and holds the restart until its end. From T0(L) on it answers
        SLAVEERROR, starts no swap and the write lands, with INIT shown from
        T0(L) + 1 after a phase of full length
-     - in place; failing on the ``SWAP`` in T0(L) (known issue)
+     - in place
    * - top_thp_arm_restart_exchange
      - an EXCHANGE with ``PARTNER_ARMED`` set and our ``ARM`` taken in
        T0(L) + 2, + 1 or 0, so the check fails and restarts: the ``ARM``
        answers SLAVEERROR and a shadow precoder write in the next cycle
        lands. Then an ``ARM`` in T0(L) - 1 answers OKAY, the write behind it
        is refused and TRACK follows
-     - in place; failing on the ``ARM`` in T0(L) (known issue)
+     - in place
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept

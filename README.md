@@ -359,7 +359,7 @@ specification.
 | Every formal task on one core | 850 s beside the tests on a loaded machine | `make formal` |
 | Mutant m073 (the rebuild's 200 MBd tail read from `history_next`) against the unchanged unit, two taps, one rate, no decision in the cycle after a 200 MBd decision | proved equivalent, unbounded (k-induction, depth 3) | `make mutants`, 152 s with the tree copy on a loaded machine |
 | Mutant m071 (no claim of the cycle after a CAPTURE pulse) against the unchanged unit, DFE and THP builds, 16 echo taps | proved equivalent, unbounded (PDR, four tasks) | `make mutants`, 97 s with the tree copy |
-| Snapshots whose capture acts while the line is quiet after a one-cycle `reset`, the first beat 6 to 30 cycles after it or 12 to 20 cycles before, every FIRST mod 8, DFE build at 64 echo taps | j0 by the rule in all 12 captures (-29 for FIRST 59 with the first beat 6 cycles after the capture), packets exact against the model | `make test` (`top_diag_capture_reset`) |
+| Snapshots whose capture acts while the line is quiet after a one-cycle `reset`, the first beat 6 to 30 cycles after it or 12 to 20 cycles before, FIRST mod 8 of 0 to 5 and 7, DFE build at 64 echo taps | j0 by the rule in all 12 captures (-29 for FIRST 59 with the first beat 6 cycles after the capture), packets exact against the model | `make test` (`top_diag_capture_reset`) |
 | Snapshots around gaps of 2 to 21 cycles in CANCEL at 400 MBd, the capture acting in the gap or up to 15 cycles after the last beat before it, j0 on each of the first four reads after a gap and before it | j0 by the rule in all 30 captures, no assertion firing; fails the model check on an echo update decided in the first cycle of a gap, which the specification leaves undefined (see Known issues) | `make test` (`top_diag_capture_gap`, known issue) |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model (the check allows one tap) | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
