@@ -865,13 +865,41 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   regressor and the trace check compares every word, so the test fails on
   an update that the specification leaves undefined. The test runs in the
   DFE build only.
-- sec_diag_chk's `a_hold_covers_read` asks only that some pair's echo
-  updates are held when a snapshot word is taken, not the captured pair,
-  and `a_read_marked` and `a_read_group` follow the adapter's own beat
-  pipeline, so they catch a broken mark or group count but not a wrong
-  j0. The j0 rule and the dropped updates are checked by the model against
-  the top-level traces (`top_diag_capture_reset`, `top_diag_capture_gap`)
-  and by the unit reference (`diag_gap_400`, `diag_gap_200`).
+- Several bound checkers restate the logic they check, so a fault in that
+  logic passes them, and the model traces and unit references are then the
+  only check. This was found by reading the checkers, with no mutant run
+  on each case:
+  - `a_init_due` (sec_train_chk) asks only that every INIT without a
+    `START` was announced, from the same terms that build `init_due`, so a
+    spurious `init_due` (one that refuses a `SWAP` judged with a restart
+    into IDLE) passes it.
+  - `a_start_acts` (sec_csr_chk) copies the RTL's wait rule for a `START`
+    that meets a swap.
+  - `a_no_write_in_swap` judges a window write by the cycle it enters, not
+    the cycle it is taken, so a write taken during a swap and held behind
+    pending reads past the swap's end would land without firing it. No
+    assertion covers the refusal of the shadow precoder window while
+    `PRECODER_ARMED` is set, or the refusal of a `RATE` change beside a
+    swap.
+  - `a_held_level` and `a_odd_level` (sec_slicer_chk) take the held
+    decisions from the slicer's own count, and the model compares from
+    `SEC_FLUSH` on, so a hold that ends one beat early or late is caught by
+    neither.
+  - `a_read_marked` follows the adapter's beat pipeline, `a_read_group`
+    compares two copies of the same group count, and `a_hold_covers_read`
+    uses sec_diag's own word select, so they catch a broken mark or group
+    count but not a wrong j0. `cap_ahead` is compared by no unit test of
+    sec_adapt. The j0 rule and the dropped updates are checked by the
+    model against the top-level traces (`top_diag_capture_reset`) and by
+    the unit reference (`diag_gap_400`, `diag_gap_200`).
+- `top_pending_writes` asks only that no more than four writes are
+  pending, not that four are reached, so a slave that takes one write at a
+  time passes it at the top level. The unit test `csr_pending_writes`
+  requires exactly four.
+- `top_thp_write_before_late_arm_400` and `_200` accept in the testbench
+  either bank for the written word, and only the model check of the window
+  reads and line-driver words holds them to the live outcome that the
+  specification gives.
 - Mixed management traffic (`csr_mixed` in Measured results) stays below
   one beat per cycle, because at most four reads and four writes may be
   pending, the allowance included, and a read is answered only after the
