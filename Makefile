@@ -161,7 +161,10 @@ IVERILOG     ?= iverilog
 VVP          ?= vvp
 
 # A netlist that fails timing is removed, so no later run takes it as built
-$(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/config.mk syn/pnr.mk
+SYNTH_INPUTS := $(wildcard rtl/*.v rtl/*.vh) syn/config.mk syn/pnr.mk syn/constraint.sdc \
+                syn/report.tcl syn/synth.sh
+
+$(GATE_NETLIST): $(SYNTH_INPUTS)
 	@$(MAKE) --no-print-directory synth-top BUILD_KIND=dfe || { rm -f $@; exit 1; }
 
 pnr-gate: $(GATE_NETLIST)

@@ -9,6 +9,11 @@ root=$(pwd)
 build=${BUILD:-build}
 work=$root/$build/synth/${SEC_RUN:-$unit}
 
+# A failed run removes its results, so that no later target takes its netlist
+# for one that passed timing
+trap 'status=$?; [ $status -eq 0 ] || rm -rf "$work/results"; exit $status' EXIT
+trap 'exit 1' INT TERM
+
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
     echo "synth: FLOW_HOME does not point at OpenROAD-flow-scripts" >&2
     exit 1
