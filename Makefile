@@ -133,7 +133,8 @@ formal:
 	exit $$status
 
 # Layout unit by unit with the stock flow, the table of figures, then the
-# gate-level run. UNIT=<unit> lays out one unit of PNR_UNITS and reports it.
+# gate-level run and the THP whole-block synthesis. UNIT=<unit> lays out one
+# unit of PNR_UNITS and reports it.
 PNR_RUNS := $(or $(UNIT),$(PNR_UNITS))
 pnr_run = BUILD=$(BUILD) PNR_UTIL=$(PNR_UTIL_$(1)) bash syn/pnr.sh $(1) $(or $(PNR_MODULE_$(1)),$(1)) $(PNR_SET_$(1))
 
@@ -145,6 +146,7 @@ pnr:
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; \
 	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate || status=1;) \
 	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate-top || status=1;) \
+	$(if $(UNIT),,$(MAKE) --no-print-directory $(THP_NETLIST) || status=1;) \
 	exit $$status
 
 pnr-report:
@@ -166,6 +168,12 @@ SYNTH_INPUTS := $(wildcard rtl/*.v rtl/*.vh) syn/config.mk syn/pnr.mk syn/constr
 
 $(GATE_NETLIST): $(SYNTH_INPUTS)
 	@$(MAKE) --no-print-directory synth-top BUILD_KIND=dfe || { rm -f $@; exit 1; }
+
+# The THP build is only synthesized and timed for the release
+THP_NETLIST := $(BUILD)/synth/$(TOP)_thp/results/asap7/$(TOP)/base/1_2_yosys.v
+
+$(THP_NETLIST): $(SYNTH_INPUTS)
+	@$(MAKE) --no-print-directory synth-top BUILD_KIND=thp || { rm -f $@; exit 1; }
 
 pnr-gate: $(GATE_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "pnr-gate: FLOW_HOME is not set"; exit 1; }

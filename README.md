@@ -218,7 +218,7 @@ is the longest step before the THP tests can start.
 | `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
 | `make startup-acceptance-thp` | the THP build's start-up acceptance at full size from reset values, master, the partner precoding with our set from TRACK, through the model and its float twin in two passes per case, failing on any miss; outside CI, about 40 minutes for the six cases with two processes |
 | `make mutants` | the active, waived and equivalent rows of `dv/mutants/table.tsv`, each applied to a copy of the tree and run against its test or its eqy or SymbiYosys proof, up to `MUTANT_JOBS` (4) at a time, the unit testbenches that build slowest first |
-| `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate` and `pnr-gate-top` |
+| `make pnr [UNIT=<unit>]` | the stock OpenROAD flow on ASAP7 for every unit of `syn/pnr.mk` one after another (or one unit), at its reduced sizes from one config and one SDC, then `syn/pnr_report.py` over the reports, failing on any unrouted net, router DRC violation, negative setup or hold slack at WC or BC, or missing report; without UNIT it also runs `pnr-gate`, `pnr-gate-top` and the THP build's `synth-top`, which fails on a negative setup slack |
 | `make pnr-gate` | synthesis of the DFE build at the layout sizes and its reset from unknown state in Icarus, both streams running with every interrupt cause enabled, failing on any unknown control output or on `irq` high |
 | `make pnr-gate-top` | the same netlist in Icarus on the ASAP7 cell models through the frozen mid-cable case at 400 MBd, 2,048 beats past the flush, from a stimulus the model writes at run time, checked by `python3 -m dv.model.check`; the flip-flops power up at random values (dv/gate/sec_gate_flops.v) |
 | `make test-top_link_mid_400_full` | the two linked ports from reset values at full size, outside `make test` |
