@@ -134,19 +134,21 @@ formal:
 
 # Layout unit by unit with the stock flow, the table of figures, then the
 # gate-level run and the THP whole-block synthesis. UNIT=<unit> lays out one
-# unit of PNR_UNITS and reports it.
-PNR_RUNS := $(or $(UNIT),$(PNR_UNITS))
+# unit of PNR_UNITS and reports it. A UNIT from the environment is ignored,
+# so that an exported one cannot turn the release run into one layout.
+PNR_UNIT := $(if $(filter command line,$(origin UNIT)),$(UNIT))
+PNR_RUNS := $(or $(PNR_UNIT),$(PNR_UNITS))
 pnr_run = BUILD=$(BUILD) PNR_UTIL=$(PNR_UTIL_$(1)) bash syn/pnr.sh $(1) $(or $(PNR_MODULE_$(1)),$(1)) $(PNR_SET_$(1))
 
 .PHONY: pnr pnr-report pnr-gate pnr-gate-top
 pnr:
-	@$(if $(filter-out $(PNR_UNITS),$(PNR_RUNS)),echo "pnr: $(UNIT) is not in PNR_UNITS"; exit 2)
+	@$(if $(filter-out $(PNR_UNITS),$(PNR_RUNS)),echo "pnr: $(PNR_UNIT) is not in PNR_UNITS"; exit 2)
 	@status=0; \
 	$(foreach run,$(PNR_RUNS),$(call pnr_run,$(run)) || status=1;) \
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; \
-	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate || status=1;) \
-	$(if $(UNIT),,$(MAKE) --no-print-directory pnr-gate-top || status=1;) \
-	$(if $(UNIT),,$(MAKE) --no-print-directory $(THP_NETLIST) || status=1;) \
+	$(if $(PNR_UNIT),,$(MAKE) --no-print-directory pnr-gate || status=1;) \
+	$(if $(PNR_UNIT),,$(MAKE) --no-print-directory pnr-gate-top || status=1;) \
+	$(if $(PNR_UNIT),,$(MAKE) --no-print-directory $(THP_NETLIST) || status=1;) \
 	exit $$status
 
 pnr-report:
