@@ -9,6 +9,10 @@ root=$(pwd)
 work=$root/${BUILD:-build}/pnr/$run
 cell_limit=40000
 
+# The old reports go first, because pnr_report.py would pass them after any
+# check below fails
+rm -rf "$work"
+
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
     echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts" >&2
     exit 1
@@ -35,7 +39,6 @@ for word in "$@"; do
     top_params+=("$name" "$value")
 done
 
-rm -rf "$work"
 mkdir -p "$work"
 
 export SEC_ROOT=$root
