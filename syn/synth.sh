@@ -46,7 +46,7 @@ while [ $i -lt ${#words[@]} ]; do
         exit 1
     fi
     # slang ignores an override of a parameter that does not exist
-    if ! grep -Eq "\b${top_params[-2]}\b[[:space:]]*=" "rtl/$unit.v"; then
+    if ! grep -Eq "\bparameter[[:space:]]+${top_params[-2]}\b" "rtl/$unit.v"; then
         echo "synth: $unit has no parameter ${top_params[-2]}" >&2
         exit 1
     fi
