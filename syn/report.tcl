@@ -1,4 +1,4 @@
-# Post-synthesis timing of one unit at the slow corner
+# Post-synthesis timing of one unit, the worst of the WC and BC corners
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 

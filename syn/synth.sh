@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# ASAP7 synthesis and slow-corner timing of one module: synth.sh UNIT [PARAMS]
+# ASAP7 synthesis and WC and BC timing of one module: synth.sh UNIT [PARAMS]
 # SEC_RUN names the run folder when one module is synthesized in several ways.
 set -euo pipefail
 
@@ -89,7 +89,7 @@ if ! [[ $slack =~ $number && $cells =~ ^[0-9]+$ && $area =~ $number ]]; then
     echo "synth: no usable timing summary in $summary" >&2
     exit 1
 fi
-echo "$unit ${SEC_TOP_PARAMS:+($SEC_TOP_PARAMS) }at 2500 ps, WC corner:" \
+echo "$unit ${SEC_TOP_PARAMS:+($SEC_TOP_PARAMS) }at 2500 ps, worst of WC and BC:" \
     "worst setup slack $slack ps, $cells cells, $area um2, ${elapsed} s" | tee "$work/result.txt"
 echo "timing paths: $work/timing.rpt"
 

@@ -212,7 +212,7 @@ is the longest step before the THP tests can start.
 | `make test` | every registered unit and top-level test, with the tally at the end |
 | `make COVERAGE=1 test` then `make coverage` | the same with Verilator's line, user and port toggle coverage in the unit and both reduced top testbenches, then for each build the lines and branches of the code its reduced top elaborates, its ports toggled and the test plan's cover points, failing below 90 % of lines or branches in either build or on a cover point never hit |
 | `make elab` | Yosys over both builds at full size, failing on any latch that drives logic, initial value, combinational loop, undriven or multiply driven net |
-| `make synth UNIT=<module> [PARAMS="-set NAME=VALUE"]` | ORFS synthesis of one module on ASAP7 and its timing at the slow corner with a 2.5 ns clock, into `build/synth/<module>/`, failing on a negative worst setup slack or on a timing summary it cannot read |
+| `make synth UNIT=<module> [PARAMS="-set NAME=VALUE"]` | ORFS synthesis of one module on ASAP7 and its worst timing over the WC and BC corners with a 2.5 ns clock, into `build/synth/<module>/`, failing on a negative worst setup slack or on a timing summary it cannot read |
 | `make synth-top [BUILD_KIND=dfe\|thp]` | the same for the whole block at the place-and-route sizes of `syn/pnr.mk`, into `build/synth/sec_top_<kind>/` |
 | `make formal` | every task of every `dv/formal/*.sby`; an unfinished or undecided proof fails |
 | `make startup-acceptance` | the start-up acceptance at full size from the reset values, master, the three cables at both rates in parallel, through the bit-accurate model and its float twin, failing on any miss; outside CI, about 10 minutes a case |
