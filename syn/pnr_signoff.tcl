@@ -10,10 +10,24 @@ if { ![file exists $spef] } {
 }
 read_spef $spef
 
+# With no constrained path the worst slack is INF, which prints as a long
+# number, so a worst slack of a clock period or more fails the run.
+set period 0
+foreach clock [all_clocks] {
+  set period [expr { max($period, [get_property $clock period]) }]
+}
+proc constrained_slack { min_max corner period } {
+  set slack [sta::worst_slack $min_max -corner $corner]
+  if { !($slack < $period) } {
+    error "signoff: worst $min_max slack $slack at $corner, no constrained path"
+  }
+  return [format %.1f $slack]
+}
+
 set summary [open $::env(REPORTS_DIR)/sec_signoff.txt w]
 foreach corner $::env(CORNERS) {
-  puts $summary "setup_slack_ps $corner [format %.1f [sta::worst_slack -max -corner $corner]]"
-  puts $summary "hold_slack_ps $corner [format %.1f [sta::worst_slack -min -corner $corner]]"
+  puts $summary "setup_slack_ps $corner [constrained_slack -max $corner $period]"
+  puts $summary "hold_slack_ps $corner [constrained_slack -min $corner $period]"
 }
 
 # Nets with two or more pins and no wire

@@ -16,8 +16,19 @@ report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} \
 report_checks -path_delay max -digits 1
 
 # Summary for synth.sh
+# With no constrained path the worst slack is INF, which prints as a long
+# number, so a worst slack of a clock period or more fails the run.
+set period 0
+foreach clock [all_clocks] {
+  set period [expr { max($period, [get_property $clock period]) }]
+}
+set setup_slack [sta::worst_slack -max]
+if { !($setup_slack < $period) } {
+  error "timing: worst setup slack $setup_slack, no constrained path"
+}
+
 set summary [open $::env(SEC_REPORT_DIR)/summary.txt w]
-puts $summary "worst_setup_slack_ps [format %.1f [sta::worst_slack -max]]"
+puts $summary "worst_setup_slack_ps [format %.1f $setup_slack]"
 puts $summary "cell_count [llength [get_cells *]]"
 puts $summary "cell_area_um2 [sta::format_area [rsz::design_area] 1]"
 close $summary
