@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# ASAP7 synthesis and slow-corner timing of one module: synth.sh UNIT [PARAMS]
+# ASAP7 synthesis and WC and BC timing of one module: synth.sh UNIT [PARAMS]
 # SEC_RUN names the run folder when one module is synthesized in several ways.
 set -euo pipefail
 
@@ -8,6 +8,11 @@ params=${2:-}
 root=$(pwd)
 build=${BUILD:-build}
 work=$root/$build/synth/${SEC_RUN:-$unit}
+
+# A failed run removes its results, so that no later target takes its netlist
+# for one that passed timing
+trap 'status=$?; [ $status -eq 0 ] || rm -rf "$work/results"; exit $status' EXIT
+trap 'exit 1' INT TERM
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
     echo "synth: FLOW_HOME does not point at OpenROAD-flow-scripts" >&2
@@ -41,7 +46,7 @@ while [ $i -lt ${#words[@]} ]; do
         exit 1
     fi
     # slang ignores an override of a parameter that does not exist
-    if ! grep -Eq "\b${top_params[-2]}\b[[:space:]]*=" "rtl/$unit.v"; then
+    if ! grep -Eq "\bparameter[[:space:]]+${top_params[-2]}\b" "rtl/$unit.v"; then
         echo "synth: $unit has no parameter ${top_params[-2]}" >&2
         exit 1
     fi
@@ -84,7 +89,7 @@ if ! [[ $slack =~ $number && $cells =~ ^[0-9]+$ && $area =~ $number ]]; then
     echo "synth: no usable timing summary in $summary" >&2
     exit 1
 fi
-echo "$unit ${SEC_TOP_PARAMS:+($SEC_TOP_PARAMS) }at 2500 ps, WC corner:" \
+echo "$unit ${SEC_TOP_PARAMS:+($SEC_TOP_PARAMS) }at 2500 ps, worst of WC and BC:" \
     "worst setup slack $slack ps, $cells cells, $area um2, ${elapsed} s" | tee "$work/result.txt"
 echo "timing paths: $work/timing.rpt"
 
