@@ -401,15 +401,15 @@ specification.
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | MSE below `LOCK_MSE` 5,762 beats after the swap, lock read 4,144 beats after that, sampling position -0.05 codes on average, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
 | THP build, the same with the mid-cable THP set, a step of +12 codes, EXCHANGE passed with the testbench as software | the phase stays at 12 codes through EQUALIZE and EXCHANGE, some `MSE_p` still above `LOCK_MSE` 8,192 beats after the swap, then the loop walks on to 16 to 22 codes (19.2 on average) with no lock, 4,652 of 8,192 decisions wrong and MSE 0.30 to 0.33 level squared at the end (fails), trace exact against the model | `make test` (`top_thp_track_step_after_cancel`, known issue) |
 | sec_ffe at full size, worst setup slack | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
-| sec_ffe at 8 taps and 3 precursors, worst setup slack | +325.0 ps, 109,803 cells, 13,606 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
-| sec_slicer at full size (DFE build), worst setup slack | +140.6 ps, 210,701 cells, 26,251 um2 | `make synth UNIT=sec_slicer` |
+| sec_ffe at 8 taps and 3 precursors, worst setup slack | +398.4 ps, 114,795 cells, 14,205.0 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
+| sec_slicer at full size (DFE build), worst setup slack | +146.9 ps, 212,381 cells, 26,353.8 um2 | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
 | sec_adapt at full size, worst setup slack | +209.0 ps, 349,298 cells, 41,247.1 um2 | `make synth UNIT=sec_adapt` |
-| sec_train (DFE build), worst setup slack | +321.3 ps, 41,803 cells, 4,865.8 um2 | `make synth UNIT=sec_train` |
+| sec_train (DFE build), worst setup slack | +227.9 ps, 41,096 cells, 4,772.5 um2 | `make synth UNIT=sec_train` |
 | sec_timing, worst setup slack | +593.8 ps, 9,889 cells, 1,196.2 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,587.0 ps, 45,955 cells, 6,016.5 um2 | `make synth UNIT=sec_diag` |
-| sec_thp (precoder) at full size, worst setup slack | +442.0 ps, 143,203 cells, 17,320.2 um2 | `make synth UNIT=sec_thp` |
-| sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +142.0 ps, 106,871 cells, 13,567.9 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
+| sec_thp (precoder) at full size, worst setup slack | +436.5 ps, 143,078 cells, 17,302.8 um2 | `make synth UNIT=sec_thp` |
+| sec_slicer in the THP build (modulo slicer and training feedback filter), full size, worst setup slack | +53.3 ps, 99,628 cells, 12,751.2 um2 | `make synth UNIT=sec_slicer PARAMS="-set THP=1"` |
 | sec_adapt_group at full size (40 entries, P = 17) with dithered steps, worst setup slack | +905.8 ps, 24,640 cells, 2,856.7 um2 | `make synth UNIT=sec_adapt_group` |
 | sec_adapt_group at full size with the step rule's scaled steps (RULE 1), worst setup slack | +542.7 ps, 30,811 cells, 3,504.9 um2 | `make synth UNIT=sec_adapt_group PARAMS="-set RULE=1"` |
 | sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
@@ -417,7 +417,7 @@ specification.
 | sec_csr (DFE build), worst setup slack | +987.9 ps, 16,686 cells, 2,249.0 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (one victim pair adapted), worst setup slack | 24,341 cells after synthesis in `make pnr UNIT=sec_adapt`, laid out below; two victim pairs synthesize to 42,072 cells | `make pnr UNIT=sec_adapt` |
 | sec_train at its layout sizes (three pair monitors), worst setup slack | +203.0 ps, 31,893 cells, 3,700.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
-| sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +894.7 ps, 30,635 cells, 3,677.3 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
+| sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +900.6 ps, 30,126 cells, 3,615.6 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
 | sec_txhist, DFE build, at its layout sizes (lags 0 to 15), worst setup slack | +1,229.2 ps, 30,081 cells | `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set LAG_BITS=4"` |
 | sec_ingress, worst setup slack | +1,073.0 ps, 11,919 cells, 1,548.4 um2 | `make synth UNIT=sec_ingress` |
 | sec_txhist at full size, worst setup slack | +1,146.0 ps, 104,739 cells, 12,309.2 um2 (DFE build) | `make synth UNIT=sec_txhist` |
@@ -832,10 +832,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   build's sec_txhist were laid out before their last change and have not
   been run again. The THP build has not been synthesized whole since the
   present RTL, and the frozen-case gate-level run has not been repeated.
-  The unit synthesis rows of sec_train at full size, sec_thp, sec_adapt,
-  sec_slicer (both builds), sec_ffe (both sizes), sec_csr and the THP
-  build's sec_txhist at its layout sizes in Measured results were run
-  before those units' last changes.
+  The unit synthesis rows of sec_adapt and sec_ffe at full size and of
+  sec_csr in Measured results were run before those units' last changes.
 - No layout places the logic that the wrappers sec_ffe, sec_slicer, sec_fext
   and sec_replica hold around the units they instantiate (among it the
   FFE's residual tree and saturation, the slicer's front pipeline, level
