@@ -414,7 +414,7 @@ specification.
 | sec_adapt_group at full size with the step rule's scaled steps (RULE 1), worst setup slack | +542.7 ps, 30,811 cells, 3,504.9 um2 | `make synth UNIT=sec_adapt_group PARAMS="-set RULE=1"` |
 | sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
-| sec_csr (DFE build), worst setup slack | +987.9 ps, 16,686 cells, 2,249.0 um2 | `make synth UNIT=sec_csr` |
+| sec_csr (DFE build), worst setup slack | +1,111.5 ps, 16,693 cells, 2,260.7 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (one victim pair adapted), worst setup slack | 24,341 cells after synthesis in `make pnr UNIT=sec_adapt`, laid out below; two victim pairs synthesize to 42,072 cells | `make pnr UNIT=sec_adapt` |
 | sec_train at its layout sizes (three pair monitors), worst setup slack | +203.0 ps, 31,893 cells, 3,700.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
 | sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +900.6 ps, 30,126 cells, 3,615.6 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
@@ -832,8 +832,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   build's sec_txhist were laid out before their last change and have not
   been run again. The THP build has not been synthesized whole since the
   present RTL, and the frozen-case gate-level run has not been repeated.
-  The unit synthesis rows of sec_adapt and sec_ffe at full size and of
-  sec_csr in Measured results were run before those units' last changes.
+  The unit synthesis rows of sec_adapt and sec_ffe at full size in
+  Measured results were run before those units' last changes.
 - No layout places the logic that the wrappers sec_ffe, sec_slicer, sec_fext
   and sec_replica hold around the units they instantiate (among it the
   FFE's residual tree and saturation, the slicer's front pipeline, level
