@@ -652,6 +652,14 @@ Top-level tests
    * - top_track_ppm_lock, top_track_ppm_200
      - a fresh acquisition at 100 ppm in TRACK and its lock time
      - in place
+   * - top_retry_dfe_dither
+     - a slave on the mid cable at 400 MBd with 4,096-beat phases, the DFE
+       shift of EQUALIZE gear 0 at 22, where its updates are dithered, and
+       ``ACQ_TRY.LIMIT`` at 400, so that acquisition retries are taken
+       while the DFE adapts. At least one retry must be taken. The live DFE
+       window is read every 48 beats of EQUALIZE and again after
+       ``CTRL.FREEZE``, and the reads and decisions must match the model
+     - in place; failing (known issue)
    * - top_cadence_steady_400, top_cadence_steady_200
      - off-cadence beats on a trained line in TRACK raise ``CADENCE_ERR``
        and ``irq``, and from ``SEC_FLUSH`` beats after the cadence is regular
@@ -686,6 +694,23 @@ Top-level tests
        lands. Then an ``ARM`` in T0(L) - 1 answers OKAY, the write behind it
        is refused and TRACK follows
      - in place
+   * - top_thp_start_meets_armed_swap
+     - master at 400 MBd in an EXCHANGE of 2,048 beats with ``PARTNER_ARMED``
+       and our ``ARM`` set well before its end, and a ``START`` taken in
+       T0(L) - 2. It would act in T0(L) + 1, where the armed swap starts, so
+       it must answer OKAY and act in the cycle ``SWAP_PENDING`` falls,
+       T0(L) + 1 + ``SEC_TXDAC_LAT``. TRACK shows from T0(L) + 1, INIT only
+       from the cycle after the fall and never while ``SWAP_PENDING`` is
+       high, ``irq`` rises for ``SWAP_DONE`` in that cycle, no assertion
+       fires, and the trace matches the model
+     - in place; failing (known issue)
+   * - top_thp_rate_meets_armed_swap
+     - the same EXCHANGE with a ``CTRL`` write that changes ``RATE`` taken
+       in T0(L) - 2, so that it takes effect in T0(L) + 1 with
+       ``SWAP_PENDING`` high. The write must answer SLAVEERROR and ``CTRL``
+       must read as before. The test checks both itself, because a fault
+       that the design and the model share passes the trace check
+     - in place; failing (known issue)
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept

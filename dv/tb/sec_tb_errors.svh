@@ -616,6 +616,154 @@ task automatic test_write_before_late_arm(string name, int rate);
   test_end(name);
 endtask
 
+// One single write taken in the planned cycle, with nothing ahead of it, so
+// it is judged there
+task automatic write_in_cycle(longint unsigned planned, logic [`SEC_MM_ADDR_W-1:0] address,
+                              logic [31:0] data, output logic [1:0] response);
+  int id;
+  response = 2'bxx;
+  wait (mm_jobs.size() == 0 && mm_jobs_done == mm_jobs_issued);
+  u_mm.wait_idle();
+  #0.1;
+  if (cycle >= planned) begin
+    fail($sformatf("software still busy in cycle %0d, write planned for %0d", cycle, planned));
+    return;
+  end
+  while (cycle < planned) begin
+    @(posedge clk);
+    #0.1;
+  end
+  u_mm.issue_write(address, data, 4'hf, id);
+  u_mm.wait_done(id);
+  if (u_mm.taken_cycle[id] != planned)
+    fail($sformatf("write taken in cycle %0d, planned for %0d", u_mm.taken_cycle[id], planned));
+  response = u_mm.result_resp[id][0];
+endtask
+
+// THP build, master at 400 MBd, with both arms set long before T0(L). The
+// armed swap then runs from T0(L) + 1, and SWAP_PENDING falls in
+// T0(S) + SEC_TXDAC_LAT with S = L + 1, that is T0(L) + 1 + SEC_TXDAC_LAT.
+localparam int MEET_EXCHANGE_BEATS = 2048;
+
+task automatic meet_exchange_start(string name);
+  test_begin({name, ".trace"});
+  max_cycles = 60000;
+  thp_line_setup("mid", 400);
+  u_far.follow_state = 1'b1;
+  u_pcs.follow_state = 1'b1;
+  training_short(PHASE_BEATS);
+  mm_write(`SEC_REG_EXCHANGE_LEN, MEET_EXCHANGE_BEATS);
+  ctrl_write(ctrl_training(400, 1'b1, 1'b1));
+  stream_start();
+  training_start();
+endtask
+
+// Software in EXCHANGE. SWAP_DONE is the only irq source left enabled, so
+// the irq rise marks the cycle after the swap end.
+task automatic meet_exchange_arm(output longint unsigned last);
+  logic [31:0] status;
+  wait_state(`SEC_ST_EXCHANGE, STARTUP_BEATS);
+  while (exchange_beats_seen == 0) @(posedge clk);
+  last = exchange_first_cycle + MEET_EXCHANGE_BEATS - 1;
+  for (int p = 0; p < PAIRS; p++)
+  for (int k = 0; k < `SEC_THP_TAPS; k++) begin
+    logic [31:0] word;
+    mm_read(`SEC_LIVE_BASE + `SEC_OFS_TRAINING + `SEC_THP_TAPS * p + k, word);
+    u_far.precoder_taps[p][k] = int'($signed(word));
+  end
+  precoder_set_load();
+  irq_clear_all();
+  mm_write(`SEC_REG_IRQ_ENABLE, 32'd1 << `SEC_IRQ_SWAP_DONE);
+  command_write(`SEC_CMD_ARM);
+  mm_write(`SEC_REG_LINK, 32'h1);
+  mm_read(`SEC_REG_STATUS, status);
+  if (!status[`SEC_STAT_PRECODER_ARMED]) fail("PRECODER_ARMED low after the ARM");
+endtask
+
+// The irq rise that ends the armed swap, which must come in the cycle after
+// SWAP_PENDING falls
+task automatic meet_swap_end(longint unsigned last, longint unsigned swap_end);
+  longint unsigned rise = 0;
+  foreach (irq_rises[i]) if (rise == 0 && irq_rises[i] > last) rise = irq_rises[i];
+  if (rise != swap_end + 1)
+    fail($sformatf("irq rose in T0(L) + %0d, expected T0(L) + %0d after the armed swap",
+                   longint'(rise) - longint'(last), swap_end + 1 - last));
+endtask
+
+// A START judged in T0(L) - 2 meets the armed swap in T0(L) + 1, so it acts
+// in the cycle SWAP_PENDING falls and INIT shows in the cycle after
+task automatic test_start_meets_armed_swap(string name);
+  longint unsigned last, swap_end, init_cycle;
+  logic [1:0] response;
+  meet_exchange_start(name);
+  meet_exchange_arm(last);
+  swap_end = last + 1 + `SEC_TXDAC_LAT;
+  write_in_cycle(last - 2, `SEC_REG_CMD, 32'd1 << `SEC_CMD_START, response);
+  if (response !== `SEC_RESP_OKAY) fail($sformatf("START in T0(L) - 2 answered %b", response));
+
+  while (cycle < swap_end + 8) @(posedge clk);
+  init_cycle = 0;
+  foreach (state_visits[i])
+    if (init_cycle == 0 && state_visits[i].cycle > last - 2 && state_visits[i].state === `SEC_ST_INIT)
+      init_cycle = state_visits[i].cycle;
+  $display("T0(L) %0d: START in T0(L) - 2, INIT from T0(L) + %0d, swap end due in T0(L) + %0d", last,
+           longint'(init_cycle) - longint'(last), swap_end - last);
+  if (init_cycle == 0)
+    fail("no INIT after the START");
+  else if (init_cycle > last && init_cycle < swap_end)
+    fail($sformatf("INIT shown in cycle %0d (T0(L) + %0d) while SWAP_PENDING is high", init_cycle,
+                   init_cycle - last));
+  else if (init_cycle != swap_end + 1)
+    fail($sformatf("INIT from T0(L) + %0d, expected T0(L) + %0d", longint'(init_cycle) - longint'(last),
+                   swap_end + 1 - last));
+  foreach (state_visits[i])
+    if (state_visits[i].cycle == last + 1 && state_visits[i].state !== `SEC_ST_TRACK)
+      fail($sformatf("%s from T0(L) + 1, expected TRACK", state_name(state_visits[i].state)));
+  meet_swap_end(last, swap_end);
+
+  wait_state(`SEC_ST_CANCEL, 8 + FLUSH + 100);
+  wait_beats(200);
+  check_counts();
+  test_end(name);
+endtask
+
+// A CTRL write that changes RATE, taken in T0(L) - 2, takes effect in
+// T0(L) + 1 with SWAP_PENDING high. We check the response and CTRL here as
+// well, because a model that judges the write the same wrong way passes the trace.
+task automatic test_rate_meets_armed_swap(string name);
+  longint unsigned last;
+  logic [1:0] response;
+  logic [31:0] kept, change, ctrl;
+  meet_exchange_start(name);
+  meet_exchange_arm(last);
+  kept = ctrl_written;
+  change = kept;
+  change[`SEC_CTRL_RATE] = 1'b1;
+  write_in_cycle(last - 2, `SEC_REG_CTRL, change, response);
+  if (response !== `SEC_RESP_SLVERR)
+    fail($sformatf("CTRL write changing RATE in T0(L) - 2 answered %b, expected SLAVEERROR", response));
+
+  // A rate change the block took moves the line to 200 MBd at once, so the
+  // rest of the trace still follows the model
+  if (response === `SEC_RESP_OKAY) begin
+    ctrl_written = change;
+    set_rate(200);
+    line_rate = 200;
+    line_load(line_cable, 200);
+    u_cable.truncate(ECHO_TAPS, NEXT_TAPS);
+    for (int p = 0; p < PAIRS; p++)
+      mm_write(`SEC_REG_DELAY0 + p, (echo_round_trip(200) - `SEC_ALIGN_OFFSET) << 8);
+  end
+  mm_read(`SEC_REG_CTRL, ctrl);
+  $display("T0(L) %0d: CTRL write changing RATE in T0(L) - 2 answered %b, CTRL reads %h", last, response,
+           ctrl);
+  if (ctrl !== kept) fail($sformatf("CTRL reads %h after the rate change met the swap, expected %h", ctrl, kept));
+  wait_cycles(40);
+  meet_swap_end(last, last + 1 + `SEC_TXDAC_LAT);
+  wait_beats(FLUSH + 300);
+  test_end(name);
+endtask
+
 task automatic run_error_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -629,6 +777,8 @@ task automatic run_error_test(string name, output bit found);
     name == "top_swap_restart_check": test_swap_restart_check(name);
     name == "top_thp_swap_restart_check": test_swap_restart_check(name);
     name == "top_thp_arm_restart_exchange": test_arm_restart_exchange(name);
+    name == "top_thp_start_meets_armed_swap": test_start_meets_armed_swap(name);
+    name == "top_thp_rate_meets_armed_swap": test_rate_meets_armed_swap(name);
     name == "top_thp_write_before_late_arm_400": test_write_before_late_arm(name, 400);
     name == "top_thp_write_before_late_arm_200": test_write_before_late_arm(name, 200);
     default: found = 1'b0;

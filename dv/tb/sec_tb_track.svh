@@ -670,6 +670,49 @@ task automatic test_track_lock_loss(string name, int step_codes, int ppm);
   test_end(name);
 endtask
 
+// Slave at 400 MBd with the DFE step of EQUALIZE gear 0 at shift 22, where
+// the updates are dithered, and an acquisition deadline of 400 beats, so
+// the retries drop DFE updates. The live DFE window is read while it adapts
+// and after FREEZE, and the model replays every read and decision.
+localparam int RETRY_LIMIT = 400;
+localparam int RETRY_DFE_SHIFT = 22;
+localparam int RETRY_READ_BEATS = 48;
+
+task automatic test_retry_dfe_dither(string name);
+  logic [31:0] word, status;
+  longint unsigned first_retry = 0;
+  int retries = 0;
+  test_begin({name, ".trace"});
+  max_cycles = 60000;
+  training_line("mid", 400);
+  training_short(PHASE_BEATS);
+  word = step_reset[2 * (3 * CLASS_DFE + ROW_EQUALIZE)];
+  word[4:0] = 5'(RETRY_DFE_SHIFT);
+  mm_write(`SEC_REG_STEP0 + 2 * (3 * CLASS_DFE + ROW_EQUALIZE), word);
+  mm_write(`SEC_REG_ACQ_TRY, RETRY_LIMIT);
+  ctrl_write(ctrl_training(400, 1'b0, 1'b1));
+  stream_start();
+  training_start();
+  wait_state(`SEC_ST_EQUALIZE, STARTUP_BEATS);
+
+  // DFE window reads through EQUALIZE
+  while (train_state === `SEC_ST_EQUALIZE) begin
+    wait_beats(RETRY_READ_BEATS);
+    for (int p = 0; p < PAIRS; p++) u_mm.read_burst(`SEC_LIVE_BASE + `SEC_OFS_DFE + `SEC_DFE_TAPS * p, DFE_TAPS);
+    mm_read(`SEC_REG_ACQ_TRY, status);
+    retries = status[`SEC_ACQ_RETRIES_LSB+:`SEC_ACQ_RETRIES_W];
+    if (retries != 0 && first_retry == 0) first_retry = cycle;
+  end
+  $display("EQUALIZE left in cycle %0d with ACQ_TRY.RETRIES %0d, first read nonzero in cycle %0d", cycle,
+           retries, first_retry);
+  if (retries == 0) fail("no acquisition retry taken in EQUALIZE");
+
+  freeze_set(1'b1);
+  wait_cycles(8);
+  for (int p = 0; p < PAIRS; p++) u_mm.read_burst(`SEC_LIVE_BASE + `SEC_OFS_DFE + `SEC_DFE_TAPS * p, DFE_TAPS);
+  test_end(name);
+endtask
+
 task automatic run_track_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -694,6 +737,7 @@ task automatic run_track_test(string name, output bit found);
     name == "top_track_hold_long_200": test_track_hold(name, "long", 200);
     name == "top_track_hold_short_400": test_track_hold(name, "short", 400);
     name == "top_track_hold_mid_400": test_track_hold(name, "mid", 400);
+    name == "top_retry_dfe_dither": test_retry_dfe_dither(name);
     name == "top_track_lock_loss": begin
       int step_codes = 0, ppm = -2500;
       void'($value$plusargs("step=%d", step_codes));

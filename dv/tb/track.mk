@@ -4,7 +4,8 @@ TOP_TESTS_TRACK := top_track_ppm top_track_phase_step top_track_step_after_cance
                    top_track_drift_long top_track_step_unaided top_track_ppm_200 top_track_ppm_lock \
                    top_track_fast_2500_400 top_track_fast_2500_200 top_track_fast_5000_400 \
                    top_track_fast_5000_200 top_track_long_400 top_track_long_200 top_track_lock_loss \
-                   top_track_hold_short_400 top_track_hold_mid_400 top_track_hold_long_200
+                   top_track_hold_short_400 top_track_hold_mid_400 top_track_hold_long_200 \
+                   top_retry_dfe_dither
 TESTS += $(TOP_TESTS_TRACK)
 
 .PHONY: $(addprefix test-,$(TOP_TESTS_TRACK))
