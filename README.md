@@ -606,10 +606,12 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   attempts fit into the reset `EQUALIZE_LEN` is safe in today's EQUALIZE.
   A retry on the PAM2 MSE is not built, because no MSE point has been shown
   to tell a slave 40 to 56 codes late from every good case.
-  No committed test takes a retry through the whole block, so the
-  receive equalizers' clear on a retry is checked against the model only in
-  that one start-up run with the deadline at 20,480, whose trace matched
-  through both retries.
+  In `make test` only `top_retry_dfe_dither` takes retries through the
+  whole block (ten, with a dithered DFE step), and it fails on the dither
+  words of the updates that a retry drops (below). The receive equalizers'
+  clear on a retry was otherwise checked against the model in one start-up
+  run with the deadline at 20,480, whose trace matched through both
+  retries.
 - Float runs of the planned loop-timed turns (`python3 -m dv.model.turns`,
   16 start phases, 0 and ±100 ppm) show two faults the turns must still
   answer. No start phase of the long cable at 400 MBd locks in the
@@ -866,6 +868,45 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the updates whose residual comes from 13 beats before the first beat
   after the gap on, so the trace check compares words that the
   specification leaves undefined. The test runs in the DFE build only.
+- A `START` whose action falls in the cycle in which the armed precoder
+  swap raises `SWAP_PENDING` runs INIT beside the swap. THP build,
+  400 MBd, master, `ARM` accepted and `PARTNER_ARMED` set: a `START` taken
+  in T0(L) - 2 acts in T0(L) + 1, and INIT shows from T0(L) + 2 while
+  `SWAP_PENDING` stays high to T0(L) + 3, where Entering and leaving
+  training has it act in the cycle `SWAP_PENDING` falls (INIT from
+  T0(L) + 5). `a_start_not_in_swap` and `a_swap_not_in_init` fire and the
+  model check fails. A `START` taken in T0(L) - 4, - 3, - 1 or 0 follows the
+  rule. sec_csr_ctl waits a `START` only on a swap already pending, not on
+  the armed swap that starts in the same cycle (`top_thp_start_meets_armed_swap`).
+- A `CTRL` write that changes `RATE` and takes effect in T0(L) + 1, the
+  cycle in which the armed swap raises `SWAP_PENDING`, is answered OKAY and
+  changes the rate under the swap, where Responses refuses it. The model
+  judges the write before the armed swap starts in the same way, so its
+  trace check passes, and the test checks the answer and `CTRL` itself
+  (`top_thp_rate_meets_armed_swap`). Writes taking effect in T0(L) + 2 and
+  + 3 are refused as they should be.
+- A `HALT` that acts in the cycle in which a restart waiting for a swap
+  would fire replaces the restart (IDLE, no `retrain_req`), but a `SWAP`
+  or `ARM` judged in that cycle answers SLAVEERROR in the design and the
+  model alike. Responses refuses a `SWAP` in the cycle a waiting restart
+  fires (to INIT or to IDLE), and Entering and leaving training says the
+  `HALT` replaces the restart, so the specification does not settle
+  whether the restart fires in that cycle. This was run at the top level
+  in both builds and is not in `make test`.
+- An acquisition retry drops the DFE updates decided in its cycle, and the
+  design then leaves those updates' dither words where they were, while
+  the model advances them as for any update it decides. With a dithered
+  EQUALIZE DFE step (`STEP_4_1_0` gear 0 at 22) the DFE taps and soft
+  values differ from the model by one LSB from the first retry on. The
+  training feedback filter of the THP build advances its word as the
+  model does. Dither and Initialization do not say which is right, so the
+  design or the model is wrong and the specification must settle it. The
+  reset step table never dithers the DFE (`top_retry_dfe_dither`).
+- A `SWAP` judged two cycles after a waiting `START` that a `HALT`
+  replaced answers SLAVEERROR (sec_csr_ctl counts the `START` as claimed
+  one cycle longer than its action), where Responses refuses it only in
+  the cycle the waiting `START` acts. This was found by reading sec_csr_ctl
+  and has not been run.
 - Several bound checkers restate the logic they check, so a fault in that
   logic passes them, and the model traces and unit references are then the
   only check. This was found by reading the checkers, with no mutant run
