@@ -197,13 +197,13 @@ they are compiled without C++ optimization. With a layout run on the
 machine, the full-size THP build and its test took 4 minutes (342 CPU
 seconds, 18 of them in the simulation), where at -Os they took 34 minutes and
 2,725 CPU seconds in an earlier full run. The last full `.ci/run` ran on a
-clean clone on the 8-core machine with a whole-block synthesis and unit
-syntheses beside it, and took 96 minutes (5,745 s): `make test` ran 364
-passing tests and 13 listed known failures (23,737 CPU seconds in the
-tests), and the mutants, formal proofs and elaboration passed. Its coverage
-step failed on a stale toggle reason (`set_ready` now falls once from its
-power-up value in the random-start tests); with the reason narrowed, the
-coverage report over the same data passes. The reduced THP coverage build
+clean clone on the 8-core machine with unit syntheses, a layout, a
+whole-block synthesis and test builds beside it, and passed in 3 hours
+31 minutes (12,692 s): `make test` ran 364 passing tests and 13 listed
+known failures (47,561 CPU seconds in the tests, about twice the 23,737 of
+the run before it on a less loaded machine), and the mutants, formal
+proofs, coverage report and elaboration passed. Three tests and their known-failure
+entries were added after that run and have been run on their own. The reduced THP coverage build
 is the longest step before the THP tests can start.
 
 | Target | What it does |
@@ -817,7 +817,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
 - A `.ci/run` has taken 91 to 97 minutes on 8-core machines, over the
-  90 minutes it is meant to keep to (the limit is 120). The model checks of
+  90 minutes it is meant to keep to (the limit is 120), and 3 hours
+  31 minutes with layouts and syntheses beside it. The model checks of
   the linked runs are the largest share of `make test`, and the
   coverage-instrumented THP build simulates about eight times slower than
   the plain one.
