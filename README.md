@@ -186,15 +186,19 @@ targets with coverage, the formal proofs and the mutants. The tests run
 one per core (`nproc`) with the proofs beside them, the slowest
 tests (`dv/slow_tests.txt`) first. The mutants run on three quarters of the
 cores after them, because a mutant's build and test must finish within its 600-second
-time-out, with elaboration beside them. A mutant's test that `make test`
-passed in the same tree, with no file changed since, is not run again as
+time-out, with the coverage report and elaboration beside them. A mutant's
+test that `make test` passed in the same tree, with no file changed since, is not run again as
 its baseline. `make test` prints the wall-clock
-and CPU seconds of every test. Each top testbench build (reduced DFE, full DFE, reduced THP, linked ports) took 3
-to 14 minutes of compile with the four built side by side, because every
-group of tests runs in a process of its own and so compiles as a function
-of its own. The full-size DFE and THP builds serve a few short runs, so
+and CPU seconds of every test. Five testbench builds start beside lint:
+the reduced DFE, full DFE and reduced THP tops with coverage, and the linked
+ports of each build. Every group of tests runs in a process of its own and
+so compiles as a function of its own, which makes each build slow. When
+four of them were built side by side, before the THP linked ports were
+added, each took 3 to 14 minutes of compile. The full-size DFE and THP builds serve a few short runs, so
 they are compiled without C++ optimization. With a layout run on the
-machine, the full-size THP build and its test took 4 minutes (342 CPU
+machine, the full-size THP build and its one test,
+`top_thp_frozen_mid_400_full` (`make test-top_thp_frozen_mid_400_full`,
+also run by `make test`), took 4 minutes (342 CPU
 seconds, 18 of them in the simulation), where at -Os they took 34 minutes and
 2,725 CPU seconds in an earlier full run. The last full `.ci/run` ran on a
 clean clone on the 8-core machine with unit syntheses, a layout, a
@@ -381,7 +385,7 @@ specification.
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
 | Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after its line and branch exclusions (dv/coverage/exclusions.txt, one in this build) | 1,277 of 1,277 lines, 750 of 752 branches | `make COVERAGE=1 test`, `make coverage` |
 | Line and branch coverage, THP build (reduced THP top tests and every unit test), after its line and branch exclusions (two in this build) | 1,359 of 1,359 lines, 796 of 798 branches | `make COVERAGE=1 test`, `make coverage` |
-| Cover points of the test plan | 40 of 40 hit (31 by the DFE top tests, 31 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
+| Cover points of the test plan | 40 of 40 hit (32 by the DFE top tests, 31 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 1,001 of 1,013, THP 1,013 of 1,039; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
 | Slave start-up from reset values at 400 MBd, mid cable, 64 echo and 32 NEXT taps, then `CTRL.RATE` set to 200 MBd in TRACK with the stream stopped 64 cycles and the far end changing rate with us, retrain at reset values | TRACK 246,024 beats after the change (bound 400,000 symbols), every phase at its reset length, `STATUS.LOCK` read 15 beats into TRACK, no symbol error on any pair over the next 2,048 beats (bound 1 %), MSE 0.048 to 0.062 level squared, one `retrain_req`, trace exact against the model. The start-up before it reached TRACK at beat 246,025 and lock 30 beats later, with no error over 2,048 beats. The run took 493 s CPU on a loaded machine, and the simulation 341 s wall and 278 s CPU | `make test` (`top_rate_change_retrain`) |
@@ -400,11 +404,11 @@ specification.
 | Unaided slave start-up at reset lengths, 12-code phase step at EQUALIZE entry, mid cable, 400 MBd | lock read 148 beats into TRACK, 0 symbol errors in the last 8,192 decisions (2,048 beats); SNR 31.2 to 32.0 dB (32.6 to 33.5 before the settling rule), printed | `make test` (`top_track_step_unaided`) |
 | Slave start-up with `FFE_HOLD` programmed from the mid-cable set and a phase step of the line in the first cycle of EQUALIZE, the set swapped in once in TRACK, 64 echo and 32 NEXT taps | MSE below `LOCK_MSE` 5,762 beats after the swap, lock read 4,144 beats after that, sampling position -0.05 codes on average, 0 symbol errors in the last 8,192 decisions (2,048 beats) | `make test` (`top_track_step_after_cancel`) |
 | THP build, the same with the mid-cable THP set, a step of +12 codes, EXCHANGE passed with the testbench as software | the phase stays at 12 codes through EQUALIZE and EXCHANGE, some `MSE_p` still above `LOCK_MSE` 8,192 beats after the swap, then the loop walks on to 16 to 22 codes (19.2 on average) with no lock, 4,652 of 8,192 decisions wrong and MSE 0.30 to 0.33 level squared at the end (fails), trace exact against the model | `make test` (`top_thp_track_step_after_cancel`, known issue) |
-| sec_ffe at full size, worst setup slack | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
+| sec_ffe at full size, worst setup slack (earlier RTL) | +271.8 ps, 419,633 cells, 51,426.7 um2 | `make synth UNIT=sec_ffe` |
 | sec_ffe at 8 taps and 3 precursors, worst setup slack | +398.4 ps, 114,795 cells, 14,205.0 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=8 -set PRE=3"` |
 | sec_slicer at full size (DFE build), worst setup slack | +146.9 ps, 212,381 cells, 26,353.8 um2 | `make synth UNIT=sec_slicer` |
 | sec_cancel_chain at full size (320 taps), worst setup slack | +907.5 ps, 365,462 cells, 45,794 um2 | `make synth UNIT=sec_cancel_chain` |
-| sec_adapt at full size, worst setup slack | +209.0 ps, 349,298 cells, 41,247.1 um2 | `make synth UNIT=sec_adapt` |
+| sec_adapt at full size, worst setup slack (earlier RTL) | +209.0 ps, 349,298 cells, 41,247.1 um2 | `make synth UNIT=sec_adapt` |
 | sec_train (DFE build), worst setup slack | +227.9 ps, 41,096 cells, 4,772.5 um2 | `make synth UNIT=sec_train` |
 | sec_timing, worst setup slack | +593.8 ps, 9,889 cells, 1,196.2 um2 | `make synth UNIT=sec_timing` |
 | sec_diag, worst setup slack | +1,587.0 ps, 45,955 cells, 6,016.5 um2 | `make synth UNIT=sec_diag` |
@@ -415,7 +419,7 @@ specification.
 | sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
 | sec_csr (DFE build), worst setup slack | +1,111.5 ps, 16,693 cells, 2,260.7 um2 | `make synth UNIT=sec_csr` |
-| sec_adapt at its layout sizes (one victim pair adapted), worst setup slack | 24,341 cells after synthesis in `make pnr UNIT=sec_adapt`, laid out below; two victim pairs synthesize to 42,072 cells | `make pnr UNIT=sec_adapt` |
+| sec_adapt at its layout sizes (one victim pair adapted), worst setup slack (earlier RTL) | not recorded, 24,341 cells after the synthesis step of an earlier layout run | `make pnr UNIT=sec_adapt` |
 | sec_train at its layout sizes (three pair monitors), worst setup slack | +203.0 ps, 31,893 cells, 3,700.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
 | sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +900.6 ps, 30,126 cells, 3,615.6 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
 | sec_txhist, DFE build, at its layout sizes (lags 0 to 15), worst setup slack | +1,229.2 ps, 30,081 cells | `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8 -set LAG_BITS=4"` |
@@ -493,8 +497,6 @@ precursor count. The unit tests run the adaptation at the same echo, NEXT and
 FEXT sizes. The whole-block runs keep the THP precoder's 24 taps.
 `make synth-top` puts the DFE build into `build/synth/sec_top_dfe/` and
 `make synth-top BUILD_KIND=thp` the THP build into `build/synth/sec_top_thp/`.
-A DFE run took about 45 minutes and 4 GB of memory on a quiet machine, most
-of it in ABC.
 
 ## Known issues
 
@@ -679,9 +681,10 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   (`top_link_late_drift`, `top_link_thp_late_drift`, measured before the
   settling wait's acquisition, which now makes both runs fail earlier as
   `top_link_late` does). DRIFT therefore
-  resets to 0. The ratio costs about 3 dB on the short cable in the float
-  model. A late start needs the move to finish while the partner is still
-  equalizing, or a partner that re-equalizes after it.
+  resets to 0. The reset ratio suits the mid cable and the long cable at
+  200 MBd but not the short cable, as Which classes run in the
+  specification explains. A late start needs the move to finish while the
+  partner is still equalizing, or a partner that re-equalizes after it.
 - A slave 100 ppm from its partner from reset takes the frequency while the
   settling wait holds its phase, because its free FFE lags the sliding phase
   and the detector average on the open eyes points the way the loop must
@@ -739,14 +742,21 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   Verilator's line coverage counts procedural code only, so continuous
   assignments are seen only through the port toggle figure.
 - sec_adapt is laid out with one victim pair, because with the step rule
-  two pairs synthesize to 42,072 cells, over the 40,000-cell limit. Its
+  two pairs synthesize to 42,072 cells, over the 40,000-cell limit
+  (`make synth UNIT=sec_adapt PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8
+  -set FEXT_TAPS=6 -set FFE_TAPS=12 -set FFE_PRE=8 -set DFE_TAPS=8 -set
+  VICTIMS=2"`, on earlier RTL). Its
   4,565 pins need a die perimeter of 438 um, so it is placed at 20 %
   utilization. sec_slicer_modulo, whose 2,008 pins stopped its first rerun
   the same way, is placed at 45 %. sec_ffe_pair is laid out at 10 taps,
-  because 12 taps synthesize to 41,295 cells. The first sec_csr run and the
-  earlier DFE sec_txhist run at 39,925 cells were killed in detailed
-  routing when the machine ran out of memory with other jobs beside it
-  (11 GB peak for the sec_txhist router).
+  because 12 taps synthesize to 41,295 cells (`make synth UNIT=sec_ffe_pair
+  PARAMS="-set TAPS=12 -set PRE=8"`, on earlier RTL). The first sec_csr run
+  and an earlier DFE sec_txhist run at all six lag bits (39,925 cells,
+  `make synth UNIT=sec_txhist PARAMS="-set ECHO_TAPS=16 -set NEXT_TAPS=8"`)
+  were killed in detailed routing when the machine ran out of memory with
+  other jobs beside it. The sec_txhist router had reached 11 GB in that
+  `make pnr UNIT=sec_txhist`, which no target repeats now that its layout
+  takes `LAG_BITS=4`.
 - The THP build runs at the top level at reduced size (64 echo and 32 NEXT
   taps), apart from one frozen mid-cable run at 400 MBd at full size
   (`top_thp_frozen_mid_400_full`). The reflection snapshot
@@ -778,8 +788,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   26.3 to 27.2 dB, so that case misses both targets in the twin as well.
 - `LOCK_MSE` and `MSE_DIV_THRESH` reset to 0.148 level squared in both
   builds, between the lines that PAM16 decisions hold (0.015 to 0.092 in
-  the long holds, 0.109 at most in the model's replay of the DFE build's
-  long cable at 200 MBd) and lost loops, wrong sets and far ends the loop
+  the long holds, and at most 0.109 in the model's monitors when the trace
+  of `make test-top_track_hold_long_200` is replayed, a figure the check
+  does not print) and lost loops, wrong sets and far ends the loop
   cannot follow (0.27 and up). The long cable at 400 MBd is therefore out of
   reach at reset values in both builds: TRACK ends by divergence with `irq`
   (4,108 beats after the reset values in `top_thp_track_long_400_reset`),
@@ -790,13 +801,16 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   on that line behaves with the raised values, and the full-size start-ups
   have not been rerun at the new resets.
 - In the THP build the phase detector reaches from -14 to +11 codes on the
-  mid cable. The modulo slicer decides on every odd level out to 79, so once
-  the interference spreads over more than a level its error depends on the
-  interference alone and carries no timing. A phase step past the reach
+  mid cable at 400 MBd with the equalizers frozen, measured in float as
+  Phase detector in the specification describes (`python3 -m
+  dv.model.timing_study scurve --cable mid`). The modulo slicer decides on
+  every odd level out to 79, so once the interference spreads over more
+  than a level its error depends on the interference alone and carries no
+  timing. A phase step past the reach
   therefore costs a full retrain rather than a return by itself. In
-  `top_thp_track_phase_step` a step of +20 codes ends TRACK by the MSE count
-  4,594 beats after the step, and the line is back in TRACK 258,810 beats
-  after it, inside the start-up bound. A term on a linear estimate of the
+  `top_thp_track_phase_step` a step of +20 codes ends TRACK by the MSE count,
+  and the line is back in TRACK inside the start-up bound (figures under
+  Measured results). A term on a linear estimate of the
   partner's precoded value, whose range ends at 16 levels either way, keeps
   its sign from 4 to 40 codes on every cable, and a float loop that adds it
   while the MSE is above `LOCK_MSE` returns from both 20-code steps in 2,500
@@ -816,12 +830,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- A `.ci/run` has taken 91 to 97 minutes on 8-core machines, over the
-  90 minutes it is meant to keep to (the limit is 120), and 3 hours
-  31 minutes with layouts and syntheses beside it. The model checks of
-  the linked runs are the largest share of `make test`, and the
-  coverage-instrumented THP build simulates about eight times slower than
-  the plain one.
+- CI with coverage, formal proofs and mutants is meant to take about half
+  an hour. A `.ci/run` of the present RTL took 8,328 s on the 8-core CI
+  machine, and earlier ones took 4,697 to 5,813 s. The model checks of the
+  linked runs are the largest share of `make test`, and the THP coverage
+  build simulates several times slower than the plain one (next entry).
 - Verilator 5.052 counts toggles of a signal wider than 64 bits with a bit
   loop that runs to the top of the signal for every changed 32-bit word.
   The loop is quadratic in the width, which is most of the THP coverage
@@ -835,8 +848,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   build's sec_txhist were laid out before their last change and have not
   been run again. The THP build has not been synthesized whole since the
   present RTL, and the frozen-case gate-level run has not been repeated.
-  The unit synthesis rows of sec_adapt and sec_ffe at full size in
-  Measured results were run before those units' last changes.
+  The unit synthesis rows of sec_ffe at full size and of sec_adapt at full
+  size and at its layout sizes in Measured results were run before those
+  units' last changes.
 - No layout places the logic that the wrappers sec_ffe, sec_slicer, sec_fext
   and sec_replica hold around the units they instantiate (among it the
   FFE's residual tree and saturation, the slicer's front pipeline, level
