@@ -9,8 +9,9 @@ taken, and the model's checker computes the expected decisions, soft values
 and line-driver words from it. Every test has fixed seeds and a cycle
 watchdog and runs with assertions on.
 
-The status column says whether the test exists in ``make test`` now. A
-planned test is not written yet.
+The status column says whether a test is in place and whether it runs in
+``make test`` or only by name (``make test-<name>``) or through a target of
+its own. A failing test is marked as a known issue.
 
 Unit tests
 ----------
@@ -242,8 +243,8 @@ model_float, model_checker, model_regs, model_cases, model_speed,
 model_train, model_adapt, model_filtered, model_twin, model_steprule, and
 model_mmse_<cable>_<rate> and model_startup_<cable>_<rate> for each of the
 three cables at 400 and 200 MBd), which ``dv/model/README.rst`` describes
-one by one. model_mmse_long_400 and model_startup_long_400 fail (known
-issues).
+one by one. The MMSE and start-up cases also have rows under Top-level
+tests.
 
 Top-level tests
 ---------------
@@ -321,6 +322,11 @@ Top-level tests
        echo and SNR within 0.5 dB of the twin, one test per case
      - in place; model_startup_long_400 failing on its decisions (known
        issue)
+   * - model_mmse_<cable>_<rate>
+     - the MMSE set of each cable and rate, frozen, through the
+       bit-accurate model for 8,000 symbols, measuring an SNR within 1 dB of
+       the solver's prediction, which must be above 25 dB
+     - in place; model_mmse_long_400 failing (known issue)
    * - top_track_ppm, top_track_phase_step, top_track_drift_long
      - 100 ppm offset in slave mode, phase steps of 8 and 20 codes while
        converged, a long noisy run with drift in which the FFE peak stays on
@@ -609,13 +615,15 @@ Top-level tests
        sampling phase with the MMSE SNR there, the link restarts, and the
        model's verdict on both traces, and any failing case fails the
        target
-     - in place; with the settling rule run at 400 MBd for part of the
-       offsets, failing from 32 codes early and 32 codes late in the DFE
-       build and from 40 codes late and 48 codes early in the THP build,
-       and in the DFE build at 400 MBd at the round trips of 64 and 80
-       codes on the short cable and 48 to 80 codes on the mid cable, where
-       the master samples at phases 48 to 80, and in the THP build at 64
-       codes on the short cable (known issue)
+     - in place (known issue). The start offsets were swept at 400 MBd on
+       the mid cable only, 14 of the 16 in each build, with the settling
+       rule but before its acquisition, and have not been swept since. The
+       DFE build failed from 32 codes early and 32 codes late, the THP
+       build from 40 codes early and 40 codes late. The round trips fail
+       at 400 MBd in the DFE build at 64 and 80 codes on the short cable
+       and 48 to 80 codes on the mid cable, where the master samples at
+       phases 48 to 80, and in the THP build at 64 codes on the short
+       cable
    * - top_link_thp_retrain_armed, top_link_thp_rate_armed
      - THP build, both swaps armed in EXCHANGE (shadow precoder writes
        refused), then a ``START`` to both ports, or a ``CTRL.RATE`` change
@@ -865,11 +873,11 @@ choice gets its answers after exactly those owed before it and of its own
 kind, within the allowance, the pending-read and pending-write limits, the
 write-beat order and the ``reset_req`` drain of reads and write beats. The answer within 10
 cycles, the SLAVEERROR of a write taken under ``reset_req`` and a write's
-answer no earlier than its last beat acts are checked to depth 12. The swap proof drives
-an 8-tap chain for 40 cycles from reset and shows that only each tap's own
-exchange changes its live bank during a wavefront and that every output comes
-from one set. Each property is also a concurrent assertion in its unit's bound
-checker.
+answer no earlier than its last beat acts are checked to depth 12. The swap
+proof starts an 8-tap chain from reset and shows, unbounded by PDR, that only
+each tap's own exchange changes its live bank during a wavefront and that
+every output comes from one set. Only its cover task is bounded, at depth 40.
+Each property is also a concurrent assertion in its unit's bound checker.
 
 A mutant that no test can reach is proved equivalent to the unchanged unit
 instead, by a miter that ``make mutants`` runs against the unchanged tree.
