@@ -38,13 +38,25 @@ PNR_PARAMS_thp := -set THP=1 $(PNR_PARAMS_dfe)
 # sec_fext_victim_rebuilt is sec_fext_victim as the THP build instantiates
 # it, with REBUILT set and the operand, product and tail widths that sec_fext
 # passes in that build.
+#
+# Three runs place the logic that the wrappers hold around those units.
+# sec_replica has two 8-tap chains (CHAINS), enough for the swap decode and
+# the merge of the chains' read words. sec_ffe keeps its four pairs at any
+# size, so it is laid out at its smallest legal size, two taps with one
+# precursor, which still holds the replica tree, the residual and its
+# saturation, the valid pipeline, the swap wavefront, the coefficient read
+# bus and the overflow event. sec_ffe_thp is the same with the replica widths
+# and fraction that sec_top passes in the THP build, at 37,844 cells against
+# 36,800 for the DFE run. sec_slicer and sec_fext have no run, because their
+# four pairs are fixed too and no legal size fits under 40,000 cells.
 PNR_UNITS := sec_diag sec_timing sec_slicer_modulo sec_ingress sec_slicer_lane sec_csr \
-             sec_fext_rebuild sec_cancel_chain sec_train_fb sec_slicer_bank sec_thp \
-             sec_fext_victim sec_fext_victim_rebuilt sec_txhist_thp sec_ffe_pair sec_txhist \
-             sec_train sec_adapt
+             sec_fext_rebuild sec_replica sec_cancel_chain sec_train_fb sec_slicer_bank \
+             sec_thp sec_fext_victim sec_fext_victim_rebuilt sec_txhist_thp sec_ffe_pair \
+             sec_txhist sec_train sec_adapt sec_ffe sec_ffe_thp
 
 PNR_MODULE_sec_txhist_thp         := sec_txhist
 PNR_MODULE_sec_fext_victim_rebuilt := sec_fext_victim
+PNR_MODULE_sec_ffe_thp             := sec_ffe
 
 # The slicer lane has 2,578 pins, which need a 248 um die perimeter, so it
 # is placed at a lower core utilization than the config's 50 %.
@@ -70,3 +82,6 @@ PNR_SET_sec_train        := ECHO_TAPS=16 MONITORS=3
 PNR_SET_sec_adapt        := $(PNR_SIZE) VICTIMS=1
 PNR_SET_sec_txhist_thp   := THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 \
                             LAG_BITS=4
+PNR_SET_sec_replica      := CHAINS=2 TAPS=8 SWAP_SPAN=24
+PNR_SET_sec_ffe          := TAPS=2 PRE=1 SWAP_SPAN=24 FLUSH=208
+PNR_SET_sec_ffe_thp      := $(PNR_SET_sec_ffe) REPLICA_FRAC=16 ECHO_W=36 NEXT_W=35 REPLICA_W=38

@@ -426,6 +426,9 @@ specification.
 | sec_fext_rebuild (the partner precoder recursion of the THP build) at full size, worst setup slack | +516.1 ps, 118,196 cells, 14,112.5 um2 | `make synth UNIT=sec_fext_rebuild` |
 | sec_train_fb (the training feedback filter of one pair) at full size, worst setup slack | +875.5 ps, 20,323 cells, 2,642.4 um2 | `make synth UNIT=sec_train_fb` |
 | sec_slicer_bank at its layout size (8 DFE taps), worst setup slack | +543.6 ps, 23,591 cells, 3,030.2 um2 | `make synth UNIT=sec_slicer_bank PARAMS="-set DFE_TAPS=8"` |
+| sec_replica at its layout size (two chains of 8 taps), worst setup slack | +1,075.2 ps, 18,115 cells, 2,312.1 um2 | `make synth UNIT=sec_replica PARAMS="-set CHAINS=2 -set TAPS=8 -set SWAP_SPAN=24"` |
+| sec_ffe at its layout size (four pairs of two taps, one precursor), DFE build, worst setup slack | +481.8 ps, 36,800 cells, 4,678.1 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=2 -set PRE=1 -set SWAP_SPAN=24 -set FLUSH=208"` |
+| sec_ffe at its layout size with the THP build's replica widths, worst setup slack | +458.0 ps, 37,844 cells, 4,806.2 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=2 -set PRE=1 -set SWAP_SPAN=24 -set FLUSH=208 -set REPLICA_FRAC=16 -set ECHO_W=36 -set NEXT_W=35 -set REPLICA_W=38"` |
 | Whole block, THP build, place-and-route sizes, worst setup slack (earlier RTL, not yet synthesized on the present one) | +132.9 ps, 1,091,035 cells, 136,175.4 um2 (a modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 10 min and 4.7 GB with the DFE build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top BUILD_KIND=thp` |
 | Whole block, DFE build, place-and-route sizes, worst setup slack | +373.0 ps, 687,731 cells, 87,642.1 um2 (a management register of sec_csr to a pair monitor's `res_power` in sec_train), 39 min with a layout and test builds beside it | `make synth-top` |
 
@@ -437,7 +440,7 @@ the table of `syn/pnr.mk` from the one `syn/config.mk` and `syn/constraint.sdc`,
 at 2.5 ns with the slow (WC) and fast (BC) corners. `reset` comes from the
 block's own port through a tree that spans the block, so the SDC gives it
 1,000 ps of input delay (the 500 ps of any port plus 500 ps for that tree)
-and each unit keeps the rest of the cycle for its own tree. Every row below
+and each unit keeps the rest of the cycle for its own tree. Every layout below
 has every net routed and no router DRC violation.
 
 The first table holds the layouts of the present RTL under the present SDC.
@@ -472,6 +475,16 @@ build's sec_txhist stores a shadow write in the cycle it arrives.
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,558 | 3,720 | 51 % | +66.2 / +826.7 ps | +41.1 / +33.2 ps |
+
+The runs below place the logic that sec_replica and sec_ffe hold around
+their units and have not yet been laid out. Their synthesis figures are in
+Measured results.
+
+| Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
+| --- | --- | --- | --- | --- | --- |
+| sec_replica (`CHAINS=2 TAPS=8 SWAP_SPAN=24`, the swap decode and read-back merge of the canceller with two chains) | not yet laid out | | | | |
+| sec_ffe, DFE build (`TAPS=2 PRE=1 SWAP_SPAN=24 FLUSH=208`, the replica tree, residual saturation, valid pipeline, swap wavefront, read bus and overflow event with four two-tap pairs) | not yet laid out | | | | |
+| sec_ffe, THP build (the same with `REPLICA_FRAC=16 ECHO_W=36 NEXT_W=35 REPLICA_W=38`) | not yet laid out | | | | |
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
@@ -831,19 +844,28 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   never moved, so the port toggle figures above overstate what the tests
   toggle. By how much has not been measured over a whole coverage run.
 - The layout sign-off is not complete on the present RTL and SDC. Fifteen
-  of the 18 runs of `PNR_UNITS` are on it. sec_train, sec_adapt and the THP
+  of the 21 runs of `PNR_UNITS` are on it. sec_train, sec_adapt and the THP
   build's sec_txhist were laid out before their last change and have not
-  been run again. The THP build has not been synthesized whole since the
+  been run again, and sec_replica, sec_ffe and sec_ffe_thp have not yet
+  been laid out. The THP build has not been synthesized whole since the
   present RTL, and the frozen-case gate-level run has not been repeated.
   The unit synthesis rows of sec_adapt and sec_ffe at full size in
   Measured results were run before those units' last changes.
-- No layout places the logic that the wrappers sec_ffe, sec_slicer, sec_fext
-  and sec_replica hold around the units they instantiate (among it the
-  FFE's residual tree and saturation, the slicer's front pipeline, level
-  tables and held decisions, the FEXT product delay and every coefficient
-  read bus of the four). `PNR_UNITS` lays out only the units below them,
-  so these paths are timed by the whole-block synthesis alone, before
-  placement, and none of them has been routed or hold-checked.
+- The wrappers sec_replica and sec_ffe have layout runs of their own
+  (sec_replica, sec_ffe and sec_ffe_thp), which have not yet been laid out.
+  sec_ffe keeps its four pairs at any size, so it runs at its smallest
+  legal size of two taps with one precursor and still synthesizes to 36,800
+  cells in the DFE build and 37,844 in the THP build.
+- sec_slicer and sec_fext have no layout run, because their four pairs are
+  fixed and no legal size fits under 40,000 cells. Four slicer lanes alone
+  come to 53,832 cells, and the THP build adds a 24-tap training feedback
+  filter per pair. sec_fext synthesizes to 81,558 cells at 6 taps, and its
+  smallest legal size of 4 taps keeps every level table. The logic they
+  hold around their pair units (the slicer's front pipeline, decision
+  histories, post-reset hold and swap wavefront, the FEXT decision delay
+  and swap token, and the coefficient read buses of both) is therefore
+  timed by the whole-block synthesis alone, before placement, and has not
+  been routed or hold-checked.
 - The refusal of a `SWAP` or `ARM` judged in the cycle a restart fires at
   once depends on the phase checks of that cycle, so the path runs from
   sec_train through `init_due` into sec_csr in one cycle. The per-unit
