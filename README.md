@@ -422,6 +422,7 @@ specification.
 | sec_ingress, worst setup slack | +1,073.0 ps, 11,919 cells, 1,548.4 um2 | `make synth UNIT=sec_ingress` |
 | sec_txhist at full size, worst setup slack | +1,146.0 ps, 104,739 cells, 12,309.2 um2 (DFE build) | `make synth UNIT=sec_txhist` |
 | sec_fext at 6 taps, worst setup slack | +757.7 ps, 81,558 cells, 11,280.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=6"` |
+| sec_fext at 4 taps, its smallest legal size, worst setup slack | +877.5 ps, 57,788 cells, 8,213.4 um2 | `make synth UNIT=sec_fext PARAMS="-set TAPS=4 -set SWAP_SPAN=24"` |
 | sec_fext at full size (16 taps), worst setup slack | +509.1 ps, 207,865 cells, 27,265 um2 | `make synth UNIT=sec_fext` |
 | sec_fext_rebuild (the partner precoder recursion of the THP build) at full size, worst setup slack | +516.1 ps, 118,196 cells, 14,112.5 um2 | `make synth UNIT=sec_fext_rebuild` |
 | sec_train_fb (the training feedback filter of one pair) at full size, worst setup slack | +875.5 ps, 20,323 cells, 2,642.4 um2 | `make synth UNIT=sec_train_fb` |
@@ -859,8 +860,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
 - sec_slicer and sec_fext have no layout run, because their four pairs are
   fixed and no legal size fits under 40,000 cells. Four slicer lanes alone
   come to 53,832 cells, and the THP build adds a 24-tap training feedback
-  filter per pair. sec_fext synthesizes to 81,558 cells at 6 taps, and its
-  smallest legal size of 4 taps keeps every level table. The logic they
+  filter per pair. sec_fext synthesizes to 57,788 cells at its smallest
+  legal size of 4 taps, where every level table remains. The logic they
   hold around their pair units (the slicer's front pipeline, decision
   histories, post-reset hold and swap wavefront, the FEXT decision delay
   and swap token, and the coefficient read buses of both) is therefore
