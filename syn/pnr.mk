@@ -69,6 +69,9 @@ PNR_UTIL_sec_adapt := 20
 # sec_slicer_modulo's 2,008 pins need a 193 um perimeter, and 50 % gives 191
 PNR_UTIL_sec_slicer_modulo := 45
 
+# sec_ffe_thp has the most pins of the wrapper runs, 2,019, which need a
+# 194 um perimeter, and 50 % gives 392, so the wrappers keep the config's value
+
 PNR_SET_sec_diag         := ECHO_TAPS=16
 PNR_SET_sec_cancel_chain := TAPS=16 SWAP_SPAN=24
 PNR_SET_sec_thp          := TAPS=4
