@@ -505,8 +505,7 @@ Top-level tests
        capture acting in the gap or up to 15 cycles after the last beat
        before it, j0 on each of the first four reads after a gap and before
        it: j0 by the rule, no assertion firing, the trace against the model
-     - in place; failing, because the trace check compares canceller words
-       whose updates a gap leaves undefined (known issue)
+     - in place
    * - top_diag_reflections_full
      - every modeled reflection of the mid cable within one tap of the
        estimate from the channel model, from echo taps the block adapted

@@ -1,5 +1,6 @@
 """Cycle-ordered model of one reset segment: datapath, adapter, INIT, swap, capture and sequencer."""
 
+import bisect
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -156,6 +157,16 @@ class LiveBank:
                 self.known[name][...] = False
 
 
+class AnyWord:
+    """A snapshot word the specification leaves undefined, which any value matches."""
+
+    def __contains__(self, value):
+        return True
+
+
+ANY_WORD = AnyWord()
+
+
 @dataclass
 class Capture:
     act: int
@@ -167,7 +178,6 @@ class Capture:
     words: dict = field(default_factory=dict)
     taps: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
-    known: bool = True
     end: float = NEVER
 
 
@@ -189,6 +199,7 @@ class SegmentData:
     clip_level: np.ndarray
     undefined: np.ndarray
     residual_bad: np.ndarray
+    misaligned: list
     design_index: np.ndarray
     design_soft: np.ndarray
     design_present: np.ndarray
@@ -1478,7 +1489,7 @@ class SegmentEngine:
                 regressors = self.symbols[rows, np.arange(PAIRS)]
                 delta = direction * dither.step(regressors, shift, self.step_p["echo"], rho) * updating
                 self._update(cycle + GROUP_LAND, "echo", slice(group, None, GROUPS), delta,
-                             ok and (self.symbols_ok or bool(self.symbol_ok[rows].all())))
+                             ok and (self.symbols_ok or bool(self.symbol_ok[rows].all())), made=updating)
 
         shift = self.shift("next")
         if shift != STEP_STOP:
@@ -1572,10 +1583,18 @@ class SegmentEngine:
             rows = sources[None, :] - taps
             multiplier, addend, drop, sign_used = np.array(columns, dtype=np.int64).T
             delta = ((self.symbols[rows, aggressors] * multiplier + addend) >> drop) * sign_used
+            made = np.array([terms[p] is not None for p in victims], dtype=bool)
             self._update(cycle + GROUP_LAND, name, slice(group, None, GROUPS), delta,
-                         ok and (self.symbols_ok or bool(self.symbol_ok[rows].all())))
+                         ok and (self.symbols_ok or bool(self.symbol_ok[rows].all())), made=made)
 
-    def _update(self, landing, name, rows, delta, ok):
+    def _update(self, landing, name, rows, delta, ok, made=None):
+        """An update landing at the end of cycle landing.
+
+        made, per column, leaves out the columns that make no update, so an
+        unknown update leaves their words known."""
+        decided = landing - (1 if name in ("ffe", "dfe", "tfb") else GROUP_LAND)
+        ok = ok and not self._misaligned(decided)
+
         def apply():
             if name == "ffe" and rows == slice(None):
                 self.ffe_full_landed = landing
@@ -1583,13 +1602,21 @@ class SegmentEngine:
             result, overflow = saturate_live(values[rows] + delta)
             values[rows] = result
             if not ok:
-                self.live.known[name][rows] = False
+                if made is None:
+                    self.live.known[name][rows] = False
+                else:
+                    self.live.known[name][rows] &= ~made
             if overflow:
                 self._overflow(name, landing)
             self._changed(name, known=not ok)
         apply.names = (name,)
-        apply.label = f"{name} update decided in cycle {landing - (1 if name in ('ffe', 'dfe', 'tfb') else GROUP_LAND)}"
+        apply.label = f"{name} update decided in cycle {decided}"
         self._land(landing, UPDATE, apply)
+
+    def _misaligned(self, cycle):
+        windows = self.data.misaligned
+        k = bisect.bisect_right(windows, (cycle, NEVER)) - 1
+        return k >= 0 and cycle < windows[k][1]
 
     def _divergence(self, b, cycle):
         n = b - self.pre
@@ -1624,18 +1651,18 @@ class SegmentEngine:
         """Model diagnostics packets, or None where open.
 
         A packet is a list of beats (symbols, sop, eop, empty), and each of the
-        four symbols is the set of 32-bit values it may carry."""
+        four symbols is the set of 32-bit values it may carry, or ANY_WORD for
+        a word that is undefined."""
         result = []
         for capture in self.captures:
             self._overlap_init(capture)
-            if any(None in choices for choices in capture.words.values()):
-                capture.known = False
-            if capture.j0 is None or len(capture.words) < capture.count or not capture.known:
+            if capture.j0 is None or len(capture.words) < capture.count:
                 result.append(None)
                 continue
             header = [capture.pair << 28 | capture.count << 16 | capture.first, capture.j0 & 0xFFFFFFFF, 0, 0]
             beats = [[{symbol} for symbol in header]]
-            words = [{value & 0xFFFFFFFF for value in capture.words[c]} for c in range(capture.count)]
+            words = [ANY_WORD if None in capture.words[c] else {value & 0xFFFFFFFF for value in capture.words[c]}
+                     for c in range(capture.count)]
             for first in range(0, capture.count, 4):
                 chunk = words[first:first + 4]
                 beats.append(chunk + [{0}] * (4 - len(chunk)))

@@ -10,7 +10,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .adapt import LiveBank, SegmentData, SegmentEngine
+from .adapt import ANY_WORD, LiveBank, SegmentData, SegmentEngine
 from .coef import decode
 from .fixed import sign_extend, unpack
 from .params import PAIRS, TRACE_PARAMS, Build, sec
@@ -307,22 +307,44 @@ class Run:
 
     # datapath side
 
-    def _cadence(self, number):
-        """Undefined decision ranges caused by beats off the cadence."""
+    def _irregular(self, number):
+        """Beats off the cadence as (i, c): i the first sample beat from the fault, c its first cycle.
+
+        For a gap c is the first cycle without the beat that was due, and for
+        a beat off the cadence it is the cycle of that beat."""
         segment = self.schedule.segments[number]
         state = self.states[number]
         beats = segment.beats.tolist()
         rates = self._rates(state, segment.beats)
-        ranges = []
+        faults = []
         for i in range(1, len(beats)):
             if beats[i] - beats[i - 1] != 1 + rates[i]:
-                ranges.append(i)
+                faults.append((i, min(beats[i], beats[i - 1] + 1 + rates[i])))
         for cycle, (sv, _, tv, _) in self.inputs.items():
             if segment.start <= cycle < segment.stop and sv != tv:
-                ranges.append(segment.first_beat_from(cycle))
+                faults.append((segment.first_beat_from(cycle), cycle))
+        return faults
+
+    def _cadence(self, faults):
+        """Undefined decision ranges caused by beats off the cadence."""
         pre = self.build.ffe_pre
         return [(i - pre - LAT_CYCLES - 1, i + self.build.flush, i - LAT_CYCLES - 1, i + self.build.flush + pre)
-                for i in ranges]
+                for i, _ in faults]
+
+    def _misaligned(self, number, faults):
+        """Decision cycles [first, stop), sorted and disjoint, whose updates a fault off the cadence leaves undefined.
+
+        The window runs from the fault's first cycle until the cadence has
+        been regular for SEC_FLUSH symbols after it, whatever the residual
+        or decision the update takes."""
+        segment = self.schedule.segments[number]
+        merged = []
+        for first, stop in sorted((cycle, segment.beat_cycle(i + self.build.flush)) for i, cycle in faults):
+            if merged and first <= merged[-1][1]:
+                merged[-1] = (merged[-1][0], max(merged[-1][1], stop))
+            else:
+                merged.append((first, stop))
+        return merged
 
     @staticmethod
     def _rates(state, cycles):
@@ -357,7 +379,8 @@ class Run:
         decisions = max(count - build.ffe_pre, 0)
         undefined = np.zeros(decisions, dtype=bool)
         residual_bad = np.zeros(count, dtype=bool)
-        for first, last, residual_first, residual_last in state.undefined + self._cadence(number):
+        faults = self._irregular(number)
+        for first, last, residual_first, residual_last in state.undefined + self._cadence(faults):
             undefined[max(first, 0):max(last, 0)] = True
             residual_bad[max(residual_first, 0):max(residual_last, 0)] = True
         design_index = [[0] * PAIRS for _ in range(decisions)]
@@ -381,6 +404,7 @@ class Run:
             align=column(3, (count, PAIRS)),
             ctrl_quiet=self._quiet_from_trace(state, segment.beats, np.array([r[4] for r in rows], dtype=bool)),
             clip_level=column(5, (count,)), undefined=undefined, residual_bad=residual_bad,
+            misaligned=self._misaligned(number, faults),
             design_index=design_index, design_soft=design_soft, design_present=present,
             flush_from=self.flush_from, writes=self.segment_writes[number],
             watches=self._watches(number, segment, stop), capture_ends=capture_ends)
@@ -709,12 +733,9 @@ def compare_write_responses(run, trace):
 PACKET_MARGIN = 4096
 
 
-def packet_data(symbols):
-    """One 128-bit beat from the smallest allowed value of each symbol."""
-    data = 0
-    for choices in symbols:
-        data = data << 32 | min(choices)
-    return data
+def packet_text(symbols):
+    """One 128-bit beat from the smallest allowed value of each symbol, dashes for an undefined word."""
+    return "".join("-" * 8 if choices is ANY_WORD else f"{min(choices):08x}" for choices in symbols)
 
 
 def first_packet_difference(want, got):
@@ -753,14 +774,17 @@ def compare_packets(run, trace):
         if number is not None:
             a = want[number] if number < len(want) else None
             b = got[number] if number < len(got) else None
-            expected = f"{packet_data(a[0]):032x} sop {a[1]} eop {a[2]} empty {a[3]}" if a else "none"
+            expected = f"{packet_text(a[0])} sop {a[1]} eop {a[2]} empty {a[3]}" if a else "none"
             shown = f"{b[0]:032x} sop {b[1]} eop {b[2]} empty {b[3]}" if b else "none"
             problems.append(f"diagnostics packet {index} beat {number}: expected {expected}, seen {shown}")
             break
     opened = sum(1 for p in model if p is None)
+    open_words = sum(1 for p in model if p is not None for beat in p for choices in beat[0] if choices is ANY_WORD)
     note = f"{len(seen)} diagnostics packets, {compared} compared"
     if opened:
-        note += f", {opened} not compared (capture incomplete or open)"
+        note += f", {opened} not compared (capture incomplete)"
+    if open_words:
+        note += f", {open_words} undefined words"
     if len(seen) < len(model):
         late = [c for c in run.captures[len(seen):] if c.last_decide + PACKET_MARGIN < run.trace.end]
         if late:

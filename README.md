@@ -360,7 +360,7 @@ specification.
 | Mutant m073 (the rebuild's 200 MBd tail read from `history_next`) against the unchanged unit, two taps, one rate, no decision in the cycle after a 200 MBd decision | proved equivalent, unbounded (k-induction, depth 3) | `make mutants`, 152 s with the tree copy on a loaded machine |
 | Mutant m071 (no claim of the cycle after a CAPTURE pulse) against the unchanged unit, DFE and THP builds, 16 echo taps | proved equivalent, unbounded (PDR, four tasks) | `make mutants`, 97 s with the tree copy |
 | Snapshots whose capture acts while the line is quiet after a one-cycle `reset`, the first beat 6 to 30 cycles after it or 12 to 20 cycles before, FIRST mod 8 of 0 to 5 and 7, DFE build at 64 echo taps | j0 by the rule in all 12 captures (-29 for FIRST 59 with the first beat 6 cycles after the capture), packets exact against the model | `make test` (`top_diag_capture_reset`) |
-| Snapshots around gaps of 2 to 21 cycles in CANCEL at 400 MBd, the capture acting in the gap or up to 15 cycles after the last beat before it, j0 on each of the first four reads after a gap and before it | j0 by the rule in all 30 captures, no assertion firing; fails the model check on echo updates decided in a gap, which the specification leaves undefined (see Known issues) | `make test` (`top_diag_capture_gap`, known issue) |
+| Snapshots around gaps of 2 to 21 cycles in CANCEL at 400 MBd, the capture acting in the gap or up to 15 cycles after the last beat before it, j0 on each of the first four reads after a gap and before it | j0 by the rule in all 30 captures and no assertion firing. Packets and reads are exact against the model apart from the words that echo updates decided from a gap's first cycle on leave undefined (79 packet words and 1,472 of 1,950 read words) | `make test` (`top_diag_capture_gap`) |
 | Echo snapshot after the block's own CANCEL turn, mid cable, 200 MBd, full size | the 12, 31 and 46 m reflections at taps 26, 63 and 93 on every pair, equal to the NumPy estimate from the channel model (the check allows one tap) | `make test` (`top_diag_reflections_full`) |
 | Adapting decisions, soft values and read-back coefficients against the model, full size | exact | `make test` (`top_adapt_400_full`) |
 | Filtered canceller error, FFE taps 0.6, 1, 0.6, alternating echo tap errors | tap error norm x0.43 with filtering (bound below 0.5), x5.6 without (bound above 1.5) | `make test` (`model_filtered`) |
@@ -852,23 +852,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   build's +373.0 ps worst slack, before placement). The full-size block
   and the THP build have not been timed with it.
 - The gate-level runs cover the DFE build only.
-- `top_diag_capture_gap` fails its model check, and the check asks more
-  than the specification gives. Around gaps of 2 to 21 cycles the
-  snapshot's j0 follows the rule in all 30 captures and no assertion fires,
-  but 1,271 of the 1,920 live echo words read and 74 snapshot words differ
-  from the model (the check prints the first five). In the first capture
-  (gap 2 in cycles 1683 and 1684, capture acting in 1683) all eight
-  differing words of pair 0 come from one update, the group-1 update of
-  sample 377, decided in 1683, which the design takes with a regressor one
-  symbol older than the table's. The adapter reads a canceller regressor a
-  fixed number of symbols behind the newest transmit symbol (`LAG_FULL`
-  and `LAG_HALF` in sec_adapt_ctl), and Clock, reset and cadence leaves
-  every update decided from a gap's first cycle undefined. Every differing
-  word in the 30 captures has an update decided in that window, and none
-  comes from updates outside it alone. The model marks as undefined only
-  the updates whose residual comes from 13 beats before the first beat
-  after the gap on, so the trace check compares words that the
-  specification leaves undefined. The test runs in the DFE build only.
 - A `START` whose action falls in the cycle in which the armed precoder
   swap raises `SWAP_PENDING` runs INIT beside the swap. THP build,
   400 MBd, master, `ARM` accepted and `PARTNER_ARMED` set: a `START` taken
