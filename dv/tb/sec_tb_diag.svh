@@ -631,11 +631,11 @@ task automatic diag_live_pair_read(int pair);
   end
 endtask
 
-// After each capture the line is frozen a few updates after the hold ends,
-// before the first update whose residual the gap leaves undefined, and the
-// captured pair's live echo is read: the updates the hold dropped and the
-// ones after it show in those words. A restart then clears the undefined
-// state before the next case.
+// After each capture the line is frozen a few updates after the hold ends
+// and the captured pair's live echo is read. Every update decided from the
+// gap's first cycle on is undefined, so the model compares only the words
+// that no such update touched. A restart then clears the undefined state
+// before the next case.
 task automatic test_capture_gap(string name);
   int counts[7] = '{9, 4, 6, 1, 5, 2, 3};
   diag_gap_case_t cases[$];
