@@ -96,8 +96,10 @@ valid in two consecutive cycles on either sink. At both rates it is a cycle in
 which ``s_sample_valid`` and ``s_txsym_valid`` differ. The beat is processed
 anyway, and the alignment of replicas, decision feedback and adaptation
 regressors is then undefined until the cadence is regular again for
-``SEC_ECHO_TAPS`` + 192 symbols, so every adaptation update decided in that
-time is undefined. At 400 MBd a gap in valid is no error, and it leaves the
+``SEC_ECHO_TAPS`` + 192 symbols (``SEC_FLUSH``), so every adaptation update
+decided in that time is undefined. The time ends in cycle
+``T0(i + SEC_FLUSH)``, i being the first beat after the fault, so an update
+decided in that cycle or later is defined again. At 400 MBd a gap in valid is no error, and it leaves the
 same alignment undefined from its first cycle: an update decided in a gap
 or after it within that time is undefined even when its residual came
 before the gap, because the regressor is read a fixed number of symbols
