@@ -468,10 +468,10 @@ sec_csr and sec_slicer_lane have changed since their runs in comments only.
 | sec_txhist, DFE build (`ECHO_TAPS=16 NEXT_TAPS=8 LAG_BITS=4`, the transmit history and regressor reads) | 30,081 | 3,207 | 49 % | +780.5 / +1,186.5 ps | +47.5 / +50.8 ps |
 | sec_fext_victim (`TAPS=6`, the FEXT paths into one pair) | 21,146 | 2,974 | 53 % | +799.9 / +1,445.5 ps | +34.6 / +40.7 ps |
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 35,074 | 4,332 | 51 % | +416.0 / +1,306.0 ps | +48.8 / +27.6 ps |
+| sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,893 | 3,759 | 51 % | +69.0 / +838.9 ps | +40.0 / +31.3 ps |
 
-The three rows below were laid out with the reset budget on the RTL before
-their units' last change and have not been run again: sec_train now
-announces a restart that fires at once on `init_due`, sec_adapt brings out
+The two rows below were laid out with the reset budget on the RTL before
+their units' last change and have not been run again: sec_adapt brings out
 the decision marks that sec_diag counts, and the precoder inside the THP
 build's sec_txhist stores a shadow write in the cycle it arrives.
 
@@ -479,7 +479,6 @@ build's sec_txhist stores a shadow write in the cycle it arrives.
 | --- | --- | --- | --- | --- | --- |
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
-| sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,558 | 3,720 | 51 % | +66.2 / +826.7 ps | +41.1 / +33.2 ps |
 
 The runs below place the logic that sec_replica and sec_ffe hold around
 their units and have not yet been laid out. Their synthesis figures are in
@@ -857,11 +856,11 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   above it. Bits of wide ports can therefore count as toggled when they
   never moved, so the port toggle figures above overstate what the tests
   toggle. By how much has not been measured over a whole coverage run.
-- The layout sign-off is not complete on the present RTL and SDC. Fifteen
-  of the 21 runs of `PNR_UNITS` are on it. sec_train, sec_adapt and the THP
-  build's sec_txhist were laid out before their last change and have not
-  been run again, and sec_replica, sec_ffe and sec_ffe_thp have not yet
-  been laid out. The THP build has not been synthesized whole since the
+- The layout sign-off is not complete on the present RTL and SDC. Sixteen
+  of the 21 runs of `PNR_UNITS` are on it. sec_adapt and the THP build's
+  sec_txhist were laid out before their last change and have not been run
+  again, and sec_replica, sec_ffe and sec_ffe_thp have not yet been laid
+  out. The THP build has not been synthesized whole since the
   present RTL, and the frozen-case gate-level run has not been repeated.
   The unit synthesis rows of sec_ffe at full size and of sec_adapt at full
   size and at its layout sizes in Measured results were run before those
