@@ -176,6 +176,7 @@ def main(argv=None):
         return 2
     report = io.StringIO()
     passed, run = check(trace, build, out=report)
+    print(report.getvalue(), end="")
     if not passed:
         first = next((line for line in report.getvalue().splitlines() if line.startswith("MISMATCH")), "")
         print(f"FAIL the trace does not match the model: {first}")

@@ -41,6 +41,10 @@ THP_RETRAIN_MSE := 0.0568
 thp_extra = $(if $(filter top_thp_random_init top_thp_random_init_irq%,$(1)),+verilator+rand+reset+2) \
             $(if $(filter top_thp_bad_set_retrain,$(1)),+retrain_mse=$(THP_RETRAIN_MSE))
 
+# fext_track and thp_track_twin run the whole model check of the trace
+# themselves and fail on any mismatch, so these tests skip the separate one
+THP_CHECKED_BY_TOOL := top_thp_fext_track% top_thp_track_long_400
+
 .PHONY: $(addprefix test-,$(TOP_TESTS_THP))
 $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	@flock $(TB_OUT)/$(call thp_size,$*).lock \
@@ -49,7 +53,7 @@ $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call thp_size,$*)/Vsec_tb +test=$* \
 	    +cases=$(abspath dv/tests/cases) +verilator+seed+$(call run_seed,$*) $(call thp_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
-	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
+	$(if $(filter $(THP_CHECKED_BY_TOOL),$*),,$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace)
 	$(if $(filter top_thp_fext_wrap,$*),$(PYTHON) -m dv.model.thp_folded $(TB_OUT)/$*.trace)
 	$(if $(filter top_thp_fext_track%,$*),$(PYTHON) -m dv.model.fext_track $(TB_OUT)/$*.trace)
 	$(if $(filter top_thp_track_long_400,$*),$(PYTHON) -m dv.model.thp_track_twin $(TB_OUT)/$*.trace \
