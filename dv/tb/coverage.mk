@@ -29,6 +29,10 @@ COV_FLAGS       := --coverage-line --coverage-user --coverage-toggle \
                    -CFLAGS -DVL_USER_FINISH $(abspath dv/coverage/sec_cov_finish.cpp) \
                    $(abspath dv/coverage/sec_cover_points.sv)
 COV_EXCLUSIONS  := dv/coverage/exclusions.txt
+
+# Long top tests run plain: instrumented they simulate 3 to 8 times slower and add no point
+COV_PLAIN_TESTS := $(filter top_%,$(shell sed -e 's/[[:space:]]*\#.*//' dv/slow_tests.txt))
+cov_plain       =
 COV_LINE_MIN    ?= 90
 COV_BRANCH_MIN  ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -39,7 +43,9 @@ override VERILATOR := $(COV_PLAIN) $(COV_FLAGS)
 # The full-size and linked-port top builds stay plain because they are the
 # slowest builds and the reduced builds elaborate the same code.
 $(BUILD)/tb/full/Vsec_tb $(BUILD)/tb/thp_full/Vsec_tb $(BUILD)/link/obj/Vsec_tb_link \
-    $(BUILD)/link/thp/Vsec_tb_link: override VERILATOR := $(COV_PLAIN)
+    $(BUILD)/link/thp/Vsec_tb_link $(BUILD)/tb/small_plain/Vsec_tb \
+    $(BUILD)/tb/thp_small_plain/Vsec_tb: override VERILATOR := $(COV_PLAIN)
+cov_plain = $(if $(filter $(COV_PLAIN_TESTS),$(1)),_plain)
 
 $(BUILD)/tb/small/Vsec_tb $(BUILD)/tb/thp_small/Vsec_tb: dv/coverage/sec_cover_points.sv \
     dv/coverage/sec_cov_finish.cpp $(COV_CONFIG)
@@ -50,10 +56,10 @@ $(shell $(PYTHON) dv/coverage/coverage_report.py --config $(COV_CONFIG) $(COV_SO
 endif
 
 # Tests the coverage run covers: every unit test, and the top tests of the
-# reduced DFE and THP builds
+# reduced DFE and THP builds that do not run plain
 COV_UNIT_TESTS = $(filter-out top_% model_% regs_header,$(TESTS))
-COV_DFE_TESTS  = $(filter-out top_thp_% top_link %_full,$(filter top_%,$(TESTS)))
-COV_THP_TESTS  = $(filter-out %_full,$(filter top_thp_%,$(TESTS)))
+COV_DFE_TESTS  = $(filter-out top_thp_% top_link %_full $(COV_PLAIN_TESTS),$(filter top_%,$(TESTS)))
+COV_THP_TESTS  = $(filter-out %_full $(COV_PLAIN_TESTS),$(filter top_thp_%,$(TESTS)))
 
 # One merged file for the unit tests and one for each build's top tests
 cov_dats = $(wildcard $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(1))))

@@ -8,7 +8,7 @@ TESTS += $(TOP_TESTS_RATE) $(TOP_TESTS_RATE_THP)
 # This file is read before test.mk and thp.mk, so their variables and build
 # rules are only used inside the recipes
 RATE_TB_OUT := $(BUILD)/tb
-rate_build = $(if $(filter top_thp_%,$(1)),thp_small,small)
+rate_build = $(if $(filter top_thp_%,$(1)),thp_small,small)$(call cov_plain,$(1))
 
 .PHONY: $(addprefix test-,$(TOP_TESTS_RATE) $(TOP_TESTS_RATE_THP))
 $(addprefix test-,$(TOP_TESTS_RATE) $(TOP_TESTS_RATE_THP)): test-%:

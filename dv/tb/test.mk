@@ -34,9 +34,10 @@ $(TB_OUT)/$(1)/Vsec_tb: $(TB_SOURCES) $(TB_RTL) rtl/sec_defs.vh rtl/sec_dfe.f rt
 endef
 $(eval $(call tb_build,small,$(TB_SMALL)))
 $(eval $(call tb_build,full,$(TB_QUICK)))
+$(eval $(call tb_build,small_plain,$(TB_SMALL)))
 
 # Simulation, then the model check of the trace it wrote
-tb_size = $(if $(filter %_full,$(1)),full,small)
+tb_size = $(if $(filter %_full,$(1)),full,small$(call cov_plain,$(1)))
 tb_extra = $(if $(filter top_random_init top_random_init_irq%,$(1)),+verilator+rand+reset+2)
 # Seed 1 unless the name ends in _seed<n>
 run_seed = $(or $(patsubst seed%,%,$(filter seed%,$(subst _, ,$(1)))),1)

@@ -29,8 +29,9 @@ $(TB_OUT)/$(1)/Vsec_tb: $(TB_SOURCES) $(TB_RTL) $(TB_THP_RTL) rtl/sec_defs.vh rt
 endef
 $(eval $(call tb_thp_build,thp_small,$(TB_SMALL)))
 $(eval $(call tb_thp_build,thp_full,$(TB_QUICK)))
+$(eval $(call tb_thp_build,thp_small_plain,$(TB_SMALL)))
 
-thp_size = $(if $(filter %_full,$(1)),thp_full,thp_small)
+thp_size = $(if $(filter %_full,$(1)),thp_full,thp_small$(call cov_plain,$(1)))
 
 # Upper bound on every MSE_p after the bad-set retrain, in level squared:
 # the float THP twin's worst pair over three seeds at the same point (0.0389

@@ -10,9 +10,9 @@ TESTS += $(TOP_TESTS_TRACK)
 
 .PHONY: $(addprefix test-,$(TOP_TESTS_TRACK))
 $(addprefix test-,$(TOP_TESTS_TRACK)): test-%: | $(TB_OUT)
-	@flock $(TB_OUT)/small.lock $(MAKE) --no-print-directory $(TB_OUT)/small/Vsec_tb
+	@flock $(TB_OUT)/$(call tb_size,$*).lock $(MAKE) --no-print-directory $(TB_OUT)/$(call tb_size,$*)/Vsec_tb
 	@rm -f $(TB_OUT)/$*.trace
-	cd $(TB_OUT) && $(abspath $(TB_OUT))/small/Vsec_tb +test=$* \
+	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call tb_size,$*)/Vsec_tb +test=$* \
 	    +cases=$(abspath dv/tests/cases) +verilator+seed+1
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
 	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
