@@ -184,7 +184,15 @@ SymbiYosys with Yices, Bitwuzla and ABC, a C compiler, rsync, and Python 3.11 wi
 and SciPy. `.ci/run` installs what it can find missing and runs the same
 targets with coverage, the formal proofs and the mutants. The tests run
 one per core (`nproc`) with the proofs beside them, the slowest
-tests (`dv/slow_tests.txt`) first. The mutants run on three quarters of the
+tests (`dv/slow_tests.txt`) first. With coverage, the reduced top-level tests
+of that list run on plain builds of the reduced testbenches, because the
+instrumented builds simulate them several times slower (the simulation of
+`make COVERAGE=1 test-top_startup_mid_400` took 210 s CPU on the instrumented
+DFE build and 61 s on a plain one).
+Merging the last run's coverage files without those 26 tests gave the same
+line, branch, port toggle and cover point figures in both builds. The
+testbench builds start beside lint, at most one for every two cores, the
+plain reduced ones first. The mutants run on three quarters of the
 cores after them, because a mutant's build and test must finish within its 600-second
 time-out, with elaboration beside them. A mutant's test that `make test`
 passed in the same tree, with no file changed since, is not run again as
@@ -210,7 +218,7 @@ is the longest step before the THP tests can start.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the DFE build as Verilog-2005, then again with the bound checkers as SystemVerilog, then the THP build |
 | `make test` | every registered unit and top-level test, with the tally at the end |
-| `make COVERAGE=1 test` then `make coverage` | the same with Verilator's line, user and port toggle coverage in the unit and both reduced top testbenches, then for each build the lines and branches of the code its reduced top elaborates, its ports toggled and the test plan's cover points, failing below 90 % of lines or branches in either build or on a cover point never hit |
+| `make COVERAGE=1 test` then `make coverage` | the same with Verilator's line, user and port toggle coverage in the unit and both reduced top testbenches, the long top tests of `dv/slow_tests.txt` excepted, then for each build the lines and branches of the code its reduced top elaborates, its ports toggled and the test plan's cover points, failing below 90 % of lines or branches in either build or on a cover point never hit |
 | `make elab` | Yosys over both builds at full size, failing on any latch that drives logic, initial value, combinational loop, undriven or multiply driven net |
 | `make synth UNIT=<module> [PARAMS="-set NAME=VALUE"]` | ORFS synthesis of one module on ASAP7 and its worst timing over the WC and BC corners with a 2.5 ns clock, into `build/synth/<module>/`, failing on a negative worst setup slack or on a timing summary it cannot read |
 | `make synth-top [BUILD_KIND=dfe\|thp]` | the same for the whole block at the place-and-route sizes of `syn/pnr.mk`, into `build/synth/sec_top_<kind>/` |
@@ -379,8 +387,8 @@ specification.
 | Long run at 100 ppm with raised noise and a changing offset | lock held and `LOCK_LOST` clear in each of the eight intervals (four at +100 ppm, four at -50 ppm, the bit cleared between them), the FFE peak on its main tap and the first precursor at `FFE_HOLD` throughout, the sampling position within -2 to 2 codes, at most 27 symbol errors per pair in each interval of 8,192 decisions from the noise (bound 1 % per pair) | `make test` (`top_track_drift_long`) |
 | Lock detector against a turning phase (1,500 and 2,000 ppm, following and slipping loops) | no lock | `make test` (`timing_spin_400`, `timing_spin_200`, `timing_slip_400`) |
 | Full-size DFE and THP build structure (latches, initial values, loops, undriven and multiply driven nets) | clean | `make elab` |
-| Line and branch coverage, DFE build (reduced DFE top tests and every unit test), after its line and branch exclusions (dv/coverage/exclusions.txt, one in this build) | 1,277 of 1,277 lines, 750 of 752 branches | `make COVERAGE=1 test`, `make coverage` |
-| Line and branch coverage, THP build (reduced THP top tests and every unit test), after its line and branch exclusions (two in this build) | 1,359 of 1,359 lines, 796 of 798 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, DFE build (reduced DFE top tests outside `dv/slow_tests.txt` and every unit test), after its line and branch exclusions (dv/coverage/exclusions.txt, one in this build) | 1,277 of 1,277 lines, 750 of 752 branches | `make COVERAGE=1 test`, `make coverage` |
+| Line and branch coverage, THP build (reduced THP top tests outside `dv/slow_tests.txt` and every unit test), after its line and branch exclusions (two in this build) | 1,359 of 1,359 lines, 796 of 798 branches | `make COVERAGE=1 test`, `make coverage` |
 | Cover points of the test plan | 40 of 40 hit (31 by the DFE top tests, 31 by the THP top tests) | `make COVERAGE=1 test`, `make coverage` |
 | Module ports toggled on every bit both ways | DFE 1,001 of 1,013, THP 1,013 of 1,039; the ports never toggled are listed with their reasons by `make coverage` | `make COVERAGE=1 test`, `make coverage` |
 | A bad set swapped in while tracking, then the retrain at reset values, mid cable, 64 echo and 32 NEXT taps | `irq` with `DIVERGE` 4,202 beats after the swap (bound 20,000), TRACK again 250,224 beats after it (bound 400,000); MSE 0.041 to 0.051 after the retrain (bound 0.0583, the float twin's 0.039 to 0.052 at the same point plus 0.5 dB) and 0.039 to 0.044 on the good set, printed with no bound | `make test` (`top_bad_set_retrain`) |
@@ -816,8 +824,8 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   load trained (first tap 0.11 to 0.21). The FEXT rebuild of the partner's
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
-- A `.ci/run` has taken 91 to 97 minutes on 8-core machines, over the
-  90 minutes it is meant to keep to (the limit is 120), and 3 hours
+- A `.ci/run` has taken 91 to 97 minutes on 8-core machines, three times
+  the half hour it aims at (the limit is 120 minutes), and 3 hours
   31 minutes with layouts and syntheses beside it. The model checks of
   the linked runs are the largest share of `make test`, and the
   coverage-instrumented THP build simulates about eight times slower than
