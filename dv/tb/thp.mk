@@ -29,8 +29,9 @@ $(TB_OUT)/$(1)/Vsec_tb: $(TB_SOURCES) $(TB_RTL) $(TB_THP_RTL) rtl/sec_defs.vh rt
 endef
 $(eval $(call tb_thp_build,thp_small,$(TB_SMALL)))
 $(eval $(call tb_thp_build,thp_full,$(TB_QUICK)))
+$(eval $(call tb_thp_build,thp_small_plain,$(TB_SMALL)))
 
-thp_size = $(if $(filter %_full,$(1)),thp_full,thp_small)
+thp_size = $(if $(filter %_full,$(1)),thp_full,thp_small$(call cov_plain,$(1)))
 
 # Upper bound on every MSE_p after the bad-set retrain, in level squared:
 # the float THP twin's worst pair over three seeds at the same point (0.0389
@@ -41,6 +42,10 @@ THP_RETRAIN_MSE := 0.0568
 thp_extra = $(if $(filter top_thp_random_init top_thp_random_init_irq%,$(1)),+verilator+rand+reset+2) \
             $(if $(filter top_thp_bad_set_retrain,$(1)),+retrain_mse=$(THP_RETRAIN_MSE))
 
+# fext_track and thp_track_twin run the whole model check of the trace
+# themselves and fail on any mismatch, so these tests skip the separate one
+THP_CHECKED_BY_TOOL := top_thp_fext_track% top_thp_track_long_400
+
 .PHONY: $(addprefix test-,$(TOP_TESTS_THP))
 $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	@flock $(TB_OUT)/$(call thp_size,$*).lock \
@@ -49,7 +54,7 @@ $(addprefix test-,$(TOP_TESTS_THP)): test-%: | $(TB_OUT)
 	cd $(TB_OUT) && $(abspath $(TB_OUT))/$(call thp_size,$*)/Vsec_tb +test=$* \
 	    +cases=$(abspath dv/tests/cases) +verilator+seed+$(call run_seed,$*) $(call thp_extra,$*) $(TB_ARGS)
 	@test -s $(TB_OUT)/$*.trace || { echo "$*: no trace written"; exit 1; }
-	$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace
+	$(if $(filter $(THP_CHECKED_BY_TOOL),$*),,$(PYTHON) -m dv.model.check $(TB_OUT)/$*.trace)
 	$(if $(filter top_thp_fext_wrap,$*),$(PYTHON) -m dv.model.thp_folded $(TB_OUT)/$*.trace)
 	$(if $(filter top_thp_fext_track%,$*),$(PYTHON) -m dv.model.fext_track $(TB_OUT)/$*.trace)
 	$(if $(filter top_thp_track_long_400,$*),$(PYTHON) -m dv.model.thp_track_twin $(TB_OUT)/$*.trace \
