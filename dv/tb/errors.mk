@@ -2,7 +2,8 @@
 # _full run on the full-size build.
 
 TOP_TESTS_ERRORS := top_cadence_steady_400 top_cadence_steady_200 top_capture_busy top_swap_rate_full \
-                    top_swap_after_reset top_swap_restart_fire top_swap_restart_check top_mse_rule
+                    top_swap_after_reset top_swap_restart_fire top_swap_restart_check top_mse_rule \
+                    top_swap_after_halted_start
 TESTS += $(TOP_TESTS_ERRORS)
 
 # This fragment is read before dv/tb/test.mk, so TB_OUT, tb_size and the build

@@ -764,6 +764,93 @@ task automatic test_rate_meets_armed_swap(string name);
   test_end(name);
 endtask
 
+// A START taken right behind a SWAP in CANCEL waits for the swap, and a
+// HALT acts in the cycle the START does, in which SWAP_PENDING falls. The
+// state goes to IDLE. A SWAP judged in that cycle is refused for the START,
+// and one judged in the next cycle finds nothing running and is taken.
+localparam int HALTED_START_LEAD = 20;
+
+task automatic test_swap_after_halted_start(string name);
+  longint unsigned first, fall;
+  logic [1:0] swap_response, start_response, fall_response, after_response;
+  logic [31:0] status;
+  int i0, decision_m, step, id_halt, id_fall, id_after;
+  test_begin({name, ".trace"});
+  max_cycles = 30000;
+  if (THP != 0) begin
+    thp_line_setup("mid", 400);
+    u_far.follow_state = 1'b1;
+    u_pcs.follow_state = 1'b1;
+  end else begin
+    training_line("mid", 400);
+  end
+  training_short(RESTART_PHASE_BEATS);
+  ctrl_write(ctrl_training(400, 1'b1, 1'b1));
+  stream_start();
+  training_start();
+  wait_state(`SEC_ST_CANCEL, 8 + FLUSH + 100);
+  retrain_cycles.delete();
+
+  first = cycle + HALTED_START_LEAD;
+  write_pair(first, `SEC_REG_CMD, swap_command(`SEC_SWAP_RX), `SEC_REG_CMD, 32'd1 << `SEC_CMD_START,
+             swap_response, start_response);
+  if (swap_response !== `SEC_RESP_OKAY) fail($sformatf("SWAP in CANCEL answered %b", swap_response));
+  if (start_response !== `SEC_RESP_OKAY)
+    fail($sformatf("START behind the SWAP answered %b", start_response));
+
+  // SWAP_PENDING falls as decision M leaves, M = i0 + SWAP_DRAIN + ECHO_TAPS + SWAP_LEAD
+  step = half_rate ? 2 : 1;
+  i0 = 0;
+  while (i0 < sample_cycles.size() && sample_cycles[i0] < first + 2) i0++;
+  decision_m = i0 + `SEC_SWAP_DRAIN + ECHO_TAPS + `SEC_SWAP_LEAD;
+  fall = sample_cycles[i0] + longint'(step * (decision_m + FFE_PRE - i0)) + `SEC_LAT_CYCLES;
+  if (train_state !== `SEC_ST_CANCEL) fail("CANCEL left while the START waits");
+
+  while (cycle < fall - 3) begin
+    @(posedge clk);
+    #0.1;
+  end
+  u_mm.issue_write(`SEC_REG_CMD, 32'd1 << `SEC_CMD_HALT, 4'hf, id_halt);
+  while (cycle < fall) begin
+    @(posedge clk);
+    #0.1;
+  end
+  u_mm.issue_write(`SEC_REG_CMD, swap_command(`SEC_SWAP_RX), 4'hf, id_fall);
+  u_mm.issue_write(`SEC_REG_CMD, swap_command(`SEC_SWAP_RX), 4'hf, id_after);
+  u_mm.wait_done(id_after);
+  if (u_mm.taken_cycle[id_halt] != fall - 3 || u_mm.taken_cycle[id_fall] != fall ||
+      u_mm.taken_cycle[id_after] != fall + 1)
+    fail($sformatf("HALT and SWAPs taken in cycles %0d, %0d and %0d, planned for %0d, %0d and %0d",
+                   u_mm.taken_cycle[id_halt], u_mm.taken_cycle[id_fall], u_mm.taken_cycle[id_after], fall - 3,
+                   fall, fall + 1));
+  fall_response  = u_mm.result_resp[id_fall][0];
+  after_response = u_mm.result_resp[id_after][0];
+  $display("SWAP and START taken in cycles %0d and %0d, SWAP_PENDING due to fall in %0d, SWAPs there answered %b and %b",
+           first, first + 1, fall, fall_response, after_response);
+  if (u_mm.result_resp[id_halt][0] !== `SEC_RESP_OKAY) fail("HALT answered SLAVEERROR");
+  if (fall_response !== `SEC_RESP_SLVERR)
+    fail($sformatf("SWAP in the cycle the waiting START acts answered %b, expected SLAVEERROR", fall_response));
+  if (after_response !== `SEC_RESP_OKAY)
+    fail($sformatf("SWAP in the cycle after the START and HALT acted answered %b, expected OKAY",
+                   after_response));
+
+  // The HALT replaced the START
+  foreach (state_visits[i])
+    if (state_visits[i].cycle > first && state_visits[i].state === `SEC_ST_INIT)
+      fail($sformatf("INIT shown from cycle %0d after the START was replaced", state_visits[i].cycle));
+  if (state_visits[$].state !== `SEC_ST_IDLE || state_visits[$].cycle != fall + 1)
+    fail($sformatf("%s from cycle %0d, expected IDLE from %0d", state_name(state_visits[$].state),
+                   state_visits[$].cycle, fall + 1));
+  if (retrain_cycles.size() != 0) fail("retrain_req after the HALT");
+  mm_read(`SEC_REG_STATUS, status);
+  if (after_response === `SEC_RESP_OKAY && !status[`SEC_STAT_SWAP_PENDING])
+    fail("SWAP_PENDING low after the SWAP was taken");
+  swap_wait_done();
+  wait_beats(200);
+  check_counts();
+  test_end(name);
+endtask
+
 task automatic run_error_test(string name, output bit found);
   found = 1'b1;
   case (1'b1)
@@ -779,6 +866,8 @@ task automatic run_error_test(string name, output bit found);
     name == "top_thp_arm_restart_exchange": test_arm_restart_exchange(name);
     name == "top_thp_start_meets_armed_swap": test_start_meets_armed_swap(name);
     name == "top_thp_rate_meets_armed_swap": test_rate_meets_armed_swap(name);
+    name == "top_swap_after_halted_start": test_swap_after_halted_start(name);
+    name == "top_thp_swap_after_halted_start": test_swap_after_halted_start(name);
     name == "top_thp_write_before_late_arm_400": test_write_before_late_arm(name, 400);
     name == "top_thp_write_before_late_arm_200": test_write_before_late_arm(name, 200);
     default: found = 1'b0;

@@ -13,7 +13,7 @@ TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_froze
                  top_thp_track_step_after_cancel top_thp_track_ppm_200 top_thp_track_ppm_lock \
                  top_thp_precoder_gap_400 top_thp_precoder_double_200 top_thp_tfb_dither \
                  top_thp_swap_restart_check top_thp_arm_restart_exchange \
-                 top_thp_start_meets_armed_swap top_thp_rate_meets_armed_swap \
+                 top_thp_start_meets_armed_swap top_thp_rate_meets_armed_swap top_thp_swap_after_halted_start \
                  top_thp_write_before_late_arm_400 top_thp_write_before_late_arm_200
 TESTS += $(TOP_TESTS_THP)
 
