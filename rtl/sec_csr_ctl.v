@@ -121,6 +121,11 @@ module sec_csr_ctl #(
   wire accept = probe_valid && !probe_error;
   wire tx_only = (class_reg == `SEC_SWAP_TX);
 
+  // The armed precoder swap starts with exchange_pass, a cycle before
+  // pending_reg shows it. A START landing in that next cycle must see it
+  // as running already.
+  wire swap_ahead = pending_reg || exchange_pass;
+
   // Swap sequencer
   always @* begin
     state_next = state_reg;
@@ -190,9 +195,9 @@ module sec_csr_ctl #(
     halt_pipe_next = {halt_pipe_reg[0], accept && field_halt};
     capture_pipe_next = {capture_pipe_reg[0], accept && field_capture};
 
-    start_next = (start_pipe_reg[1] && (!pending_reg || done_event)) || (deferred_reg && done_event);
+    start_next = (start_pipe_reg[1] && (!swap_ahead || done_event)) || (deferred_reg && done_event);
     deferred_next = deferred_reg;
-    if (start_pipe_reg[1] && pending_reg && !done_event) deferred_next = 1'b1;
+    if (start_pipe_reg[1] && swap_ahead && !done_event) deferred_next = 1'b1;
     if (done_event || halt_pipe_reg[1]) deferred_next = 1'b0;
     halt_next = halt_pipe_reg[1];
     capture_next = capture_pipe_reg[1];

@@ -144,8 +144,10 @@ module sec_csr_ctl_formal (
       start_flight <= {start_flight[1:0], take_start};
       capture_flight <= {capture_flight[1:0], take_capture};
       halt_flight <= {halt_flight[0], take_halt};
-      start_due <= (start_flight[1] && (!swap_pending || swap_done)) || (start_waiting && swap_done);
-      if (start_flight[1] && swap_pending && !swap_done) start_waiting <= 1'b1;
+      // the armed swap runs from the cycle after exchange_pass
+      start_due <= (start_flight[1] && (!(swap_pending || exchange_pass) || swap_done)) ||
+          (start_waiting && swap_done);
+      if (start_flight[1] && (swap_pending || exchange_pass) && !swap_done) start_waiting <= 1'b1;
       if (swap_done || halt_flight[1]) start_waiting <= 1'b0;
     end
   end

@@ -542,8 +542,10 @@ module sec_csr_chk #(
       end
 
       halt_flight <= {halt_flight[1:0], halt_taken};
-      start_due <= (start_flight[1] && (!swap_pending || swap_done)) || (start_waiting && swap_done);
-      if (start_flight[1] && swap_pending && !swap_done) start_waiting <= 1'b1;
+      // the armed swap runs from the cycle after its start
+      start_due <= (start_flight[1] && (!(swap_pending || swap_armed_start) || swap_done)) ||
+          (start_waiting && swap_done);
+      if (start_flight[1] && (swap_pending || swap_armed_start) && !swap_done) start_waiting <= 1'b1;
       if (swap_done || halt_flight[1]) start_waiting <= 1'b0;
     end
   end
