@@ -129,9 +129,10 @@ module sec_csr_cmd #(
   assign {cmd2_addr, cmd2_data, cmd2_be, cmd2_last, cmd2_drain, cmd2_locked,
           cmd2_refused, cmd2_is_shadow, cmd2_is_live, cmd2_is_reg, cmd2_mapped} = cmd2_payload;
 
-  // A RATE change is refused while a swap runs or was accepted in this cycle,
-  // judged here rather than at entry so that every earlier write is in
-  // cfg_rate. A beat with no lane enabled answers as if lane 0 were.
+  // A RATE change is refused while a swap runs or starts in this cycle (an
+  // accepted SWAP or the armed precoder swap), judged here rather than at
+  // entry so that every earlier write is in cfg_rate. A beat with no lane
+  // enabled answers as if lane 0 were.
   localparam [ADDR_W-1:0] CTRL_ADDR = `SEC_REG_CTRL;
   wire cmd2_rate_lane = cmd2_be[0] || (cmd2_be == {BE_W{1'b0}});
   wire rate_refused = cmd2_is_reg && (cmd2_addr[7:0] == CTRL_ADDR[7:0]) && cmd2_rate_lane &&

@@ -122,8 +122,8 @@ module sec_csr_ctl #(
   wire tx_only = (class_reg == `SEC_SWAP_TX);
 
   // The armed precoder swap starts with exchange_pass, a cycle before
-  // pending_reg shows it. A START landing in that next cycle must see it
-  // as running already.
+  // pending_reg shows it. A START or rate change landing in that next cycle
+  // must see it as running already.
   wire swap_ahead = pending_reg || exchange_pass;
 
   // Swap sequencer
@@ -244,7 +244,7 @@ module sec_csr_ctl #(
   assign swap_mark = mark_reg;
   assign swap_class = class_reg;
   assign swap_pending = pending_reg;
-  assign swap_claim = pending_reg || (accept && field_swap);
+  assign swap_claim = swap_ahead || (accept && field_swap);
   assign swap_done = done_event;
   assign cmd_start = start_reg;
   assign cmd_halt = halt_reg;

@@ -509,8 +509,7 @@ class SegmentEngine:
                 self._sample(watch, cycle)
 
             # A CMD beat is judged against a restart decided late in its cycle,
-            # and a rate change against a SWAP judged beside it, so both wait
-            # for the datapath of the cycle.
+            # so it waits for the datapath of the cycle.
             commands = []
             while write_next < len(writes) and writes[write_next][0] == cycle:
                 if writes[write_next][1] == REG_CMD:
@@ -534,14 +533,17 @@ class SegmentEngine:
                 for write in commands:
                     self._write(cycle, write)
                 self.init_coming = False
+
+            self._end_of_cycle(cycle, rate_changed)
+
+            # A rate change is judged last, against a SWAP judged beside it and
+            # the armed swap that TRACK entry starts at the end of the cycle.
             for write in self.rate_writes.pop(cycle, ()):
                 if self.pending(cycle) or self.pending(cycle + 1):
                     self.run.write_results[write[0]] = SLVERR
                     self.run.refused.add(write[0])
                 else:
                     self._write(write[0], write, judged=True)
-
-            self._end_of_cycle(cycle, rate_changed)
         self._close()
 
     def _apply_effective(self, cycle):

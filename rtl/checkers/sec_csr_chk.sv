@@ -63,6 +63,7 @@ module sec_csr_chk #(
     input logic        init_busy,
     input logic        capture_busy,
     input logic        swap_done,
+    input logic        cfg_rate,
 
     input logic        ing_valid,
     input logic [ 3:0] ing_clip,
@@ -373,6 +374,16 @@ module sec_csr_chk #(
   a_class_named :
   assert property (@(posedge clk) disable iff (reset) swap_pending |-> swap_class != 2'd0);
 
+  // No RATE change lands in a swap or in the cycle it ends
+  a_rate_outside_swap :
+  assert property (@(posedge clk) disable iff (reset) $past(
+      !reset
+  ) && cfg_rate != $past(
+      cfg_rate
+  ) |-> !swap_pending && !$past(
+      swap_pending
+  ));
+
   // No shadow write judged while a swap runs reaches storage, even once the
   // swap has ended. A write judged before the swap started still lands in
   // its first cycles, three cycles after it was judged: the beats ahead of
@@ -631,6 +642,7 @@ bind sec_csr sec_csr_chk #(
     .init_busy               (init_busy),
     .capture_busy            (capture_busy),
     .swap_done               (u_ctl.swap_done),
+    .cfg_rate                (cfg_rate),
     .ing_valid               (ing_valid),
     .ing_clip                (ing_clip),
     .clip_count              ({
