@@ -97,7 +97,9 @@ module sec_csr_ctl #(
   reg capture_after_reg;
 
   // A START or CAPTURE claims storage from the cycle it enters until the
-  // cycle after its pulse, when init_busy or capture_busy takes over.
+  // cycle after its pulse, when init_busy or capture_busy takes over. A HALT
+  // pulsing beside a waiting START leaves IDLE, so that START claims nothing
+  // after its pulse.
   wire start_claim = |start_pipe_reg | start_reg | start_after_reg;
   wire capture_claim = |capture_pipe_reg | capture_reg | capture_after_reg;
 
@@ -236,7 +238,7 @@ module sec_csr_ctl #(
       capture_reg <= capture_next;
       deferred_reg <= deferred_next;
       armed_reg <= armed_next;
-      start_after_reg <= start_reg;
+      start_after_reg <= start_reg && !halt_reg;
       capture_after_reg <= capture_reg;
     end
   end

@@ -63,6 +63,7 @@ module sec_csr_chk #(
     input logic        init_busy,
     input logic        capture_busy,
     input logic        swap_done,
+    input logic        start_claim,
     input logic        cfg_rate,
 
     input logic        ing_valid,
@@ -466,6 +467,15 @@ module sec_csr_chk #(
   a_capture_lands :
   assert property (@(posedge clk) disable iff (reset) cmd_capture |-> !capture_busy);
 
+  // A START claims storage while in flight, in its pulse, and in the cycle
+  // after a pulse that enters INIT. A HALT beside the pulse gives IDLE.
+  a_start_claim_ends :
+  assert property (@(posedge clk) disable iff (reset) $past(
+      !reset
+  ) && start_claim |-> start_flight[1:0] != '0 || cmd_start || $past(
+      cmd_start && !cmd_halt
+  ));
+
   // Clip counters count clipped beats up to all ones and never wrap, and
   // a write clears them
   for (genvar p = 0; p < 4; p++) begin : g_clip
@@ -642,6 +652,7 @@ bind sec_csr sec_csr_chk #(
     .init_busy               (init_busy),
     .capture_busy            (capture_busy),
     .swap_done               (u_ctl.swap_done),
+    .start_claim             (u_ctl.start_claim),
     .cfg_rate                (cfg_rate),
     .ing_valid               (ing_valid),
     .ing_clip                (ing_clip),
