@@ -703,14 +703,23 @@ Top-level tests
        from the cycle after the fall and never while ``SWAP_PENDING`` is
        high, ``irq`` rises for ``SWAP_DONE`` in that cycle, no assertion
        fires, and the trace matches the model
-     - in place; failing (known issue)
+     - in place
    * - top_thp_rate_meets_armed_swap
      - the same EXCHANGE with a ``CTRL`` write that changes ``RATE`` taken
        in T0(L) - 2, so that it takes effect in T0(L) + 1 with
        ``SWAP_PENDING`` high. The write must answer SLAVEERROR and ``CTRL``
        must read as before. The test checks both itself, because a fault
        that the design and the model share passes the trace check
-     - in place; failing (known issue)
+     - in place
+   * - top_swap_after_halted_start, top_thp_swap_after_halted_start
+     - master at 400 MBd in CANCEL with 300-beat phases. A ``SWAP`` and a
+       ``START`` are taken in consecutive cycles, so the ``START`` waits for
+       the swap, and a ``HALT`` acts in the cycle ``SWAP_PENDING`` falls,
+       with the ``START``. A ``SWAP`` judged in that cycle answers
+       SLAVEERROR and one judged in the next cycle answers OKAY and runs.
+       IDLE shows from the cycle after the fall, with no INIT and no
+       ``retrain_req``, and the trace matches the model
+     - in place
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept

@@ -850,7 +850,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   port budgets of `syn/constraint.sdc` do not cover a path across two
   units, so only the whole-block synthesis times it (within the DFE
   build's +373.0 ps worst slack, before placement). The full-size block
-  and the THP build have not been timed with it.
+  and the THP build have not been timed with it. In the THP build the
+  refusal of a `RATE` change now also depends on `exchange_pass` from
+  sec_train in the same cycle, and no synthesis has timed that path yet.
 - The gate-level runs cover the DFE build only.
 - `top_diag_capture_gap` fails its model check, and the check asks more
   than the specification gives. Around gaps of 2 to 21 cycles the
@@ -869,23 +871,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   the updates whose residual comes from 13 beats before the first beat
   after the gap on, so the trace check compares words that the
   specification leaves undefined. The test runs in the DFE build only.
-- A `START` whose action falls in the cycle in which the armed precoder
-  swap raises `SWAP_PENDING` runs INIT beside the swap. THP build,
-  400 MBd, master, `ARM` accepted and `PARTNER_ARMED` set: a `START` taken
-  in T0(L) - 2 acts in T0(L) + 1, and INIT shows from T0(L) + 2 while
-  `SWAP_PENDING` stays high to T0(L) + 3, where Entering and leaving
-  training has it act in the cycle `SWAP_PENDING` falls (INIT from
-  T0(L) + 5). `a_start_not_in_swap` and `a_swap_not_in_init` fire and the
-  model check fails. A `START` taken in T0(L) - 4, - 3, - 1 or 0 follows the
-  rule. sec_csr_ctl waits a `START` only on a swap already pending, not on
-  the armed swap that starts in the same cycle (`top_thp_start_meets_armed_swap`).
-- A `CTRL` write that changes `RATE` and takes effect in T0(L) + 1, the
-  cycle in which the armed swap raises `SWAP_PENDING`, is answered OKAY and
-  changes the rate under the swap, where Responses refuses it. The model
-  judges the write before the armed swap starts in the same way, so its
-  trace check passes, and the test checks the answer and `CTRL` itself
-  (`top_thp_rate_meets_armed_swap`). Writes taking effect in T0(L) + 2 and
-  + 3 are refused as they should be.
 - A `HALT` that acts in the cycle in which a restart waiting for a swap
   would fire replaces the restart (IDLE, no `retrain_req`), but a `SWAP`
   or `ARM` judged in that cycle answers SLAVEERROR in the design and the
@@ -903,11 +888,6 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   model does. Dither and Initialization do not say which is right, so the
   design or the model is wrong and the specification must settle it. The
   reset step table never dithers the DFE (`top_retry_dfe_dither`).
-- A `SWAP` judged two cycles after a waiting `START` that a `HALT`
-  replaced answers SLAVEERROR (sec_csr_ctl counts the `START` as claimed
-  one cycle longer than its action), where Responses refuses it only in
-  the cycle the waiting `START` acts. This was found by reading sec_csr_ctl
-  and has not been run.
 - Several bound checkers restate the logic they check, so a fault in that
   logic passes them, and the model traces and unit references are then the
   only check. This was found by reading the checkers, with no mutant run
@@ -922,8 +902,7 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
     the cycle it is taken, so a write taken during a swap and held behind
     pending reads past the swap's end would land without firing it. No
     assertion covers the refusal of the shadow precoder window while
-    `PRECODER_ARMED` is set, or the refusal of a `RATE` change beside a
-    swap.
+    `PRECODER_ARMED` is set.
   - `a_held_level` and `a_odd_level` (sec_slicer_chk) take the held
     decisions from the slicer's own count, and the model compares from
     `SEC_FLUSH` on, so a hold that ends one beat early or late is caught by
