@@ -845,6 +845,9 @@ task automatic test_swap_after_halted_start(string name);
   mm_read(`SEC_REG_STATUS, status);
   if (after_response === `SEC_RESP_OKAY && !status[`SEC_STAT_SWAP_PENDING])
     fail("SWAP_PENDING low after the SWAP was taken");
+
+  // SWAP_DONE of the first swap is still set
+  mm_write(`SEC_REG_IRQ_STATUS, 32'd1 << `SEC_IRQ_SWAP_DONE);
   swap_wait_done();
   wait_beats(200);
   check_counts();
