@@ -97,7 +97,9 @@ module sec_csr_ctl #(
   reg capture_after_reg;
 
   // A START or CAPTURE claims storage from the cycle it enters until the
-  // cycle after its pulse, when init_busy or capture_busy takes over.
+  // cycle after its pulse, when init_busy or capture_busy takes over. A HALT
+  // pulsing beside a waiting START leaves IDLE, so that START claims nothing
+  // after its pulse.
   wire start_claim = |start_pipe_reg | start_reg | start_after_reg;
   wire capture_claim = |capture_pipe_reg | capture_reg | capture_after_reg;
 
@@ -120,6 +122,11 @@ module sec_csr_ctl #(
 
   wire accept = probe_valid && !probe_error;
   wire tx_only = (class_reg == `SEC_SWAP_TX);
+
+  // The armed precoder swap starts with exchange_pass, a cycle before
+  // pending_reg shows it. A START or rate change landing in that next cycle
+  // must see it as running already.
+  wire swap_ahead = pending_reg || exchange_pass;
 
   // Swap sequencer
   always @* begin
@@ -190,9 +197,9 @@ module sec_csr_ctl #(
     halt_pipe_next = {halt_pipe_reg[0], accept && field_halt};
     capture_pipe_next = {capture_pipe_reg[0], accept && field_capture};
 
-    start_next = (start_pipe_reg[1] && (!pending_reg || done_event)) || (deferred_reg && done_event);
+    start_next = (start_pipe_reg[1] && (!swap_ahead || done_event)) || (deferred_reg && done_event);
     deferred_next = deferred_reg;
-    if (start_pipe_reg[1] && pending_reg && !done_event) deferred_next = 1'b1;
+    if (start_pipe_reg[1] && swap_ahead && !done_event) deferred_next = 1'b1;
     if (done_event || halt_pipe_reg[1]) deferred_next = 1'b0;
     halt_next = halt_pipe_reg[1];
     capture_next = capture_pipe_reg[1];
@@ -231,7 +238,7 @@ module sec_csr_ctl #(
       capture_reg <= capture_next;
       deferred_reg <= deferred_next;
       armed_reg <= armed_next;
-      start_after_reg <= start_reg;
+      start_after_reg <= start_reg && !halt_reg;
       capture_after_reg <= capture_reg;
     end
   end
@@ -239,7 +246,7 @@ module sec_csr_ctl #(
   assign swap_mark = mark_reg;
   assign swap_class = class_reg;
   assign swap_pending = pending_reg;
-  assign swap_claim = pending_reg || (accept && field_swap);
+  assign swap_claim = swap_ahead || (accept && field_swap);
   assign swap_done = done_event;
   assign cmd_start = start_reg;
   assign cmd_halt = halt_reg;

@@ -63,6 +63,8 @@ module sec_csr_chk #(
     input logic        init_busy,
     input logic        capture_busy,
     input logic        swap_done,
+    input logic        start_claim,
+    input logic        cfg_rate,
 
     input logic        ing_valid,
     input logic [ 3:0] ing_clip,
@@ -373,6 +375,16 @@ module sec_csr_chk #(
   a_class_named :
   assert property (@(posedge clk) disable iff (reset) swap_pending |-> swap_class != 2'd0);
 
+  // No RATE change lands in a swap or in the cycle it ends
+  a_rate_outside_swap :
+  assert property (@(posedge clk) disable iff (reset) $past(
+      !reset
+  ) && cfg_rate != $past(
+      cfg_rate
+  ) |-> !swap_pending && !$past(
+      swap_pending
+  ));
+
   // No shadow write judged while a swap runs reaches storage, even once the
   // swap has ended. A write judged before the swap started still lands in
   // its first cycles, three cycles after it was judged: the beats ahead of
@@ -454,6 +466,15 @@ module sec_csr_chk #(
       !swap_pending && !capture_busy && capture_flight == '0);
   a_capture_lands :
   assert property (@(posedge clk) disable iff (reset) cmd_capture |-> !capture_busy);
+
+  // A START claims storage while in flight, in its pulse, and in the cycle
+  // after a pulse that enters INIT. A HALT beside the pulse gives IDLE.
+  a_start_claim_ends :
+  assert property (@(posedge clk) disable iff (reset) $past(
+      !reset
+  ) && start_claim |-> start_flight[1:0] != '0 || cmd_start || $past(
+      cmd_start && !cmd_halt
+  ));
 
   // Clip counters count clipped beats up to all ones and never wrap, and
   // a write clears them
@@ -542,8 +563,10 @@ module sec_csr_chk #(
       end
 
       halt_flight <= {halt_flight[1:0], halt_taken};
-      start_due <= (start_flight[1] && (!swap_pending || swap_done)) || (start_waiting && swap_done);
-      if (start_flight[1] && swap_pending && !swap_done) start_waiting <= 1'b1;
+      // the armed swap runs from the cycle after its start
+      start_due <= (start_flight[1] && (!(swap_pending || swap_armed_start) || swap_done)) ||
+          (start_waiting && swap_done);
+      if (start_flight[1] && (swap_pending || swap_armed_start) && !swap_done) start_waiting <= 1'b1;
       if (swap_done || halt_flight[1]) start_waiting <= 1'b0;
     end
   end
@@ -629,6 +652,8 @@ bind sec_csr sec_csr_chk #(
     .init_busy               (init_busy),
     .capture_busy            (capture_busy),
     .swap_done               (u_ctl.swap_done),
+    .start_claim             (u_ctl.start_claim),
+    .cfg_rate                (cfg_rate),
     .ing_valid               (ing_valid),
     .ing_clip                (ing_clip),
     .clip_count              ({
