@@ -711,6 +711,39 @@ Top-level tests
        must read as before. The test checks both itself, because a fault
        that the design and the model share passes the trace check
      - in place; failing (known issue)
+   * - top_thp_armed_sweep_start_400, top_thp_armed_sweep_start_200,
+       top_thp_armed_sweep_halt_400, top_thp_armed_sweep_halt_200
+     - master with 300-beat phases and an EXCHANGE of 512 beats, armed at
+       both ends, with one ``START`` (or ``HALT``) per round taken in
+       T0(L) - 3 to T0(L) + 3. Every one answers OKAY. Acting in T0(L), it
+       shows INIT (IDLE) from T0(L) + 1, so TRACK never shows, the arm is
+       cancelled and the marker word stays in the shadow precoder bank. Acting
+       later, TRACK shows from T0(L) + 1 and the swap runs to its end with one
+       ``irq`` rise. A ``START`` acts in the cycle ``SWAP_PENDING`` falls at
+       the earliest, and a ``HALT`` shows IDLE three cycles after it is
+       taken, even while the swap runs
+     - in place
+   * - top_thp_armed_sweep_commands_400, top_thp_armed_sweep_commands_200
+     - the same rounds with a ``SWAP`` of class 1, 2 and 3 and an ``ARM`` in
+       every cycle from T0(L) - 3 to T0(L) + 3. Every ``SWAP`` answers
+       SLAVEERROR and changes no bank. An ``ARM`` answers OKAY up to T0(L)
+       and SLAVEERROR after it, and ``PRECODER_ARMED`` is low after the swap.
+       Five more rounds put a ``CAPTURE`` in one cycle (or three refused ones
+       from T0(L) + 1) and writes to the echo, NEXT, FEXT, FFE and precoder
+       shadow words, a live precoder word and ``CTRL`` with ``RATE`` kept in
+       the others. Receive shadow writes land up to T0(L) and answer
+       SLAVEERROR while ``SWAP_PENDING`` is high, precoder and live writes
+       are refused throughout, and a ``CAPTURE`` up to T0(L) sends its packet
+     - in place
+   * - top_thp_armed_sweep_rate_late, top_thp_armed_sweep_rate_early
+     - ``AUTO_RETRAIN`` set and one ``CTRL`` write changing ``RATE`` per
+       round, taking effect from T0(L) - 3 to T0(L) + 6 at 400 and 200 MBd.
+       It answers SLAVEERROR with ``CTRL`` unchanged from T0(L) + 1 through
+       the cycle ``SWAP_PENDING`` falls. Accepted before that, INIT shows
+       from the cycle after it and the swap never starts. Accepted after,
+       TRACK and the whole swap come first. The line follows every accepted
+       change
+     - in place
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept

@@ -418,5 +418,6 @@ module sec_tb #(
   `include "sec_tb_adaptcfg.svh"
   `include "sec_tb_errors.svh"
   `include "sec_tb_rate.svh"
+  `include "sec_tb_armsweep.svh"
 
 endmodule

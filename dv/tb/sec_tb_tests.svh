@@ -404,7 +404,7 @@ endtask
 // task at every call, and a single process for all tests became one C++
 // function that took g++ most of the build. A group that does not know the
 // test counts itself out, and when all have, the name is unknown.
-localparam int TEST_GROUPS = 10;
+localparam int TEST_GROUPS = 11;
 string test_name;
 bit test_chosen = 1'b0;
 int test_groups_declined = 0;
@@ -479,3 +479,4 @@ endtask
 `SEC_TB_TEST_GROUP(run_adaptcfg_test)
 `SEC_TB_TEST_GROUP(run_error_test)
 `SEC_TB_TEST_GROUP(run_rate_test)
+`SEC_TB_TEST_GROUP(run_armsweep_test)

@@ -14,7 +14,11 @@ TOP_TESTS_THP := top_thp_frozen_short_400 top_thp_frozen_short_200 top_thp_froze
                  top_thp_precoder_gap_400 top_thp_precoder_double_200 top_thp_tfb_dither \
                  top_thp_swap_restart_check top_thp_arm_restart_exchange \
                  top_thp_start_meets_armed_swap top_thp_rate_meets_armed_swap \
-                 top_thp_write_before_late_arm_400 top_thp_write_before_late_arm_200
+                 top_thp_write_before_late_arm_400 top_thp_write_before_late_arm_200 \
+                 top_thp_armed_sweep_start_400 top_thp_armed_sweep_start_200 \
+                 top_thp_armed_sweep_halt_400 top_thp_armed_sweep_halt_200 \
+                 top_thp_armed_sweep_commands_400 top_thp_armed_sweep_commands_200 \
+                 top_thp_armed_sweep_rate_late top_thp_armed_sweep_rate_early
 TESTS += $(TOP_TESTS_THP)
 
 TB_THP_RTL := $(shell grep -hvE '^[[:space:]]*($$|[+-]|//)' rtl/sec_thp.f rtl/checkers_thp.f 2>/dev/null)
