@@ -109,9 +109,9 @@ endtask
 // rises once, in the cycle after SWAP_PENDING falls, and the marker has
 // gone live (cleared again by a later INIT). Without it, the state left
 // EXCHANGE for INIT or IDLE, nothing rose and the marker is still shadow.
-task automatic sweep_outcome(longint unsigned last, logic [31:0] marker, bit swap_ran, bit live_kept,
-                             string what);
-  longint unsigned swap_end = sweep_swap_end(last), rise;
+task automatic sweep_outcome(longint unsigned last, longint unsigned swap_end, logic [31:0] marker, bit swap_ran,
+                             bit live_kept, string what);
+  longint unsigned rise;
   logic [31:0] status;
   int rises;
   while (cycle < swap_end + 24) @(posedge clk);
@@ -169,7 +169,7 @@ task automatic sweep_run_round(int field, int slot);
   if (shown != expected)
     fail($sformatf("%s: %s from T0(L) + %0d, expected T0(L) + %0d", what, state_name(target),
                    longint'(shown) - longint'(last), expected - last));
-  sweep_outcome(last, marker, acted > last, field == `SEC_CMD_HALT, what);
+  sweep_outcome(last, swap_end, marker, acted > last, field == `SEC_CMD_HALT, what);
 endtask
 
 task automatic test_sweep_run(string name, int field, int rate);
@@ -208,7 +208,7 @@ task automatic sweep_command_round(logic [31:0] command, string what);
   end
   $display("%s: T0(L) %0d, answers %b %b %b %b %b %b %b", what, last, response[0], response[1], response[2],
            response[3], response[4], response[5], response[6]);
-  sweep_outcome(last, marker, 1'b1, 1'b1, what);
+  sweep_outcome(last, sweep_swap_end(last), marker, 1'b1, 1'b1, what);
 
   // Nothing else ran: no second swap, the receive shadow bank as it was
   wait_beats(SWEEP_TAIL_BEATS);
@@ -293,7 +293,7 @@ task automatic sweep_window_round(int round, int capture_first, int capture_coun
   end
   $display("%s: T0(L) %0d, answers %b %b %b %b %b %b %b", what, last, response[0], response[1], response[2],
            response[3], response[4], response[5], response[6]);
-  sweep_outcome(last, marker, 1'b1, 1'b1, what);
+  sweep_outcome(last, sweep_swap_end(last), marker, 1'b1, 1'b1, what);
 
   // Packet for an accepted capture, none for refused ones
   if (captured) begin
@@ -336,14 +336,15 @@ endtask
 // from T0(L) + 1 to the cycle SWAP_PENDING falls. Taken earlier, the rate
 // change restarts training at once and cancels the arm. Taken later, it
 // restarts TRACK after the swap. The line follows every accepted change.
-task automatic sweep_rate_round(int offset);
+task automatic sweep_rate_round(int rate, int offset);
   longint unsigned last, swap_end, effect, shown;
   logic [1:0] response, expected;
   logic [31:0] marker, kept, change, ctrl;
   bit refused;
-  int rate = half_rate ? 200 : 400;
   string what = $sformatf("RATE change at %0d MBd taking effect in T0(L) %0d", rate, offset);
 
+  // The round's rate, set while no swap runs
+  if ((rate == 200) != half_rate) rate_switch(rate, 0);
   sweep_arm(last, marker);
   swap_end = sweep_swap_end(last);
   effect = last + longint'(offset);
@@ -377,20 +378,21 @@ task automatic sweep_rate_round(int offset);
                    offset + 1));
   if (refused && shown != 0)
     fail($sformatf("%s: INIT from T0(L) + %0d after a refused change", what, longint'(shown) - longint'(last)));
-  sweep_outcome(last, marker, effect > last, refused, what);
+  sweep_outcome(last, swap_end, marker, effect > last, refused, what);
 endtask
 
-// Refused changes first at each rate, then one accepted after the swap.
-// Accepted ones up to T0(L) alternate between 400 and 200 MBd.
+// From T0(L) + 1 to the fall of SWAP_PENDING at each rate, then the first
+// cycle after it. The early rounds alternate between 400 and 200 MBd.
 localparam int RATE_LATE_ROUNDS = 11;
 localparam int RATE_EARLY_ROUNDS = 8;
 
 task automatic test_sweep_rate(string name, bit late);
   int late_offsets[RATE_LATE_ROUNDS] = '{1, 2, 3, 4, 5, 1, 2, 3, 4, 5, 6};
+  int late_rates[RATE_LATE_ROUNDS] = '{400, 400, 400, 400, 400, 200, 200, 200, 200, 200, 200};
   int early_offsets[RATE_EARLY_ROUNDS] = '{-3, -3, -2, -2, -1, -1, 0, 0};
   sweep_begin(name, 400, 1'b1, late ? RATE_LATE_ROUNDS : RATE_EARLY_ROUNDS);
-  if (late) foreach (late_offsets[round]) sweep_rate_round(late_offsets[round]);
-  else foreach (early_offsets[round]) sweep_rate_round(early_offsets[round]);
+  if (late) foreach (late_offsets[round]) sweep_rate_round(late_rates[round], late_offsets[round]);
+  else foreach (early_offsets[round]) sweep_rate_round(round % 2 == 0 ? 400 : 200, early_offsets[round]);
   wait_beats(200);
   check_counts();
   test_end(name);
