@@ -656,8 +656,10 @@ class SegmentEngine:
         if self.seq.exchange_pass:
             self.precoder_armed = False
             self._armed_swap_start(cycle)
+        # An ARM judged while the exchange passes finds the set already
+        # armed, and the swap's start clears the arm whatever it says
         if self.arm_next:
-            self.precoder_armed = True
+            self.precoder_armed = not self.seq.exchange_pass
             self.arm_next = False
 
     def _armed_swap_start(self, cycle):
