@@ -443,7 +443,7 @@ specification.
 | sec_ffe at its layout size (four pairs of two taps, one precursor), DFE build, worst setup slack | +481.8 ps, 36,800 cells, 4,678.1 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=2 -set PRE=1 -set SWAP_SPAN=24 -set FLUSH=208"` |
 | sec_ffe at its layout size with the THP build's replica widths, worst setup slack | +458.0 ps, 37,844 cells, 4,806.2 um2 | `make synth UNIT=sec_ffe PARAMS="-set TAPS=2 -set PRE=1 -set SWAP_SPAN=24 -set FLUSH=208 -set REPLICA_FRAC=16 -set ECHO_W=36 -set NEXT_W=35 -set REPLICA_W=38"` |
 | Whole block, THP build, place-and-route sizes, worst setup slack (earlier RTL, not yet synthesized on the present one) | +132.9 ps, 1,091,035 cells, 136,175.4 um2 (a modulo slicer level register to the training feedback filter's `trained2_reg`), 1 h 10 min and 4.7 GB with the DFE build's synthesis, a unit synthesis, a layout and a test build beside it | `make synth-top BUILD_KIND=thp` |
-| Whole block, DFE build, place-and-route sizes, worst setup slack | +373.0 ps, 687,731 cells, 87,642.1 um2 (a management register of sec_csr to a pair monitor's `res_power` in sec_train), 39 min with a layout and test builds beside it | `make synth-top` |
+| Whole block, DFE build, place-and-route sizes, worst setup slack (earlier RTL, before the sec_csr mends of the armed swap) | +373.0 ps, 687,731 cells, 87,642.1 um2 (a management register of sec_csr to a pair monitor's `res_power` in sec_train), 39 min with a layout and test builds beside it | `make synth-top` |
 
 Synthesis times data paths only, before placement, because the reset net has
 no buffer tree until CTS.
@@ -457,11 +457,10 @@ and each unit keeps the rest of the cycle for its own tree. Every layout below
 has every net routed and no router DRC violation.
 
 The first table holds the layouts of the present RTL under the present SDC.
-sec_csr and sec_slicer_lane have changed since their runs in comments only.
+sec_slicer_lane has changed since its run in comments only.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
-| sec_csr (the management slave, register file, coefficient windows and swap control) | 16,693 | 2,422 | 54 % | +676.6 / +1,218.7 ps | +29.2 / +23.6 ps |
 | sec_fext_rebuild (`TAPS=4`, the partner precoder recursion of the THP build with its carry-save tail) | 18,016 | 2,243 | 51 % | +636.4 / +1,383.1 ps | +31.8 / +50.9 ps |
 | sec_train_fb (the training feedback filter of one pair at its 24 taps, THP build) | 20,323 | 2,644 | 50 % | +582.9 / +1,274.4 ps | +33.3 / +33.4 ps |
 | sec_slicer_bank (`DFE_TAPS=8`, the DFE coefficient banks, level tables and tail of one slicer pair) | 23,591 | 3,081 | 51 % | +173.4 / +897.2 ps | +36.8 / +39.5 ps |
@@ -478,13 +477,16 @@ sec_csr and sec_slicer_lane have changed since their runs in comments only.
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 35,074 | 4,332 | 51 % | +416.0 / +1,306.0 ps | +48.8 / +27.6 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,893 | 3,759 | 51 % | +69.0 / +838.9 ps | +40.0 / +31.3 ps |
 
-The two rows below were laid out with the reset budget on the RTL before
-their units' last change and have not been run again: sec_adapt brings out
-the decision marks that sec_diag counts, and the precoder inside the THP
-build's sec_txhist stores a shadow write in the cycle it arrives.
+The three rows below were laid out with the reset budget on the RTL before
+their units' last change and have not been run again: sec_csr now waits a
+`START` and refuses a rate change on the armed swap that starts in its
+cycle, sec_adapt brings out the decision marks that sec_diag counts, and
+the precoder inside the THP build's sec_txhist stores a shadow write in
+the cycle it arrives.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
+| sec_csr (the management slave, register file, coefficient windows and swap control) | 16,693 | 2,422 | 54 % | +676.6 / +1,218.7 ps | +29.2 / +23.6 ps |
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
 
@@ -500,7 +502,7 @@ Measured results.
 
 | Gate-level check | Result | Measured by |
 | --- | --- | --- |
-| The synthesized DFE build at the layout sizes, started from X in Icarus, with both streams running and every interrupt cause enabled | passes: every control output known and `irq` low for 415 cycles after reset; the ID read and the `IRQ_ENABLE` write answered OKAY. The netlist before the slicer held its first decisions failed, with `irq` unknown from cycle 232 | `make pnr` (`pnr-gate`) |
+| The synthesized DFE build at the layout sizes (earlier RTL, before the sec_csr mends of the armed swap), started from X in Icarus, with both streams running and every interrupt cause enabled | passes: every control output known and `irq` low for 415 cycles after reset; the ID read and the `IRQ_ENABLE` write answered OKAY. The netlist before the slicer held its first decisions failed, with `irq` unknown from cycle 232 | `make pnr` (`pnr-gate`) |
 | An earlier netlist of the DFE build in Icarus on the ASAP7 cell models, flip-flops at random power-up values, frozen mid-cable case at 400 MBd | 2,252 decision beats, none unknown past the flush; 2,036 decision values and 2,261 line-driver words exact against the model; 7,949 s of simulation on a loaded machine. The netlist was synthesized before the THP build's FEXT rebuild was wired, a change made under the THP parameter only. The layout-size cancellers leave 1,109 of 8,144 decisions wrong, in the model and the netlist alike | `make pnr` (`pnr-gate-top`) |
 
 The reset run above is on the present RTL. The frozen-case run predates the
@@ -865,9 +867,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   above it. Bits of wide ports can therefore count as toggled when they
   never moved, so the port toggle figures above overstate what the tests
   toggle. By how much has not been measured over a whole coverage run.
-- The layout sign-off is not complete on the present RTL and SDC. Sixteen
-  of the 21 runs of `PNR_UNITS` are on it. sec_adapt and the THP build's
-  sec_txhist were laid out before their last change and have not been run
+- The layout sign-off is not complete on the present RTL and SDC. Fifteen
+  of the 21 runs of `PNR_UNITS` are on it. sec_csr, sec_adapt and the THP
+  build's sec_txhist were laid out before their last change and have not been run
   again, and sec_replica, sec_ffe and sec_ffe_thp have not yet been laid
   out. The THP build has not been synthesized whole since the
   present RTL, and the frozen-case gate-level run has not been repeated.
