@@ -871,8 +871,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   of the 21 runs of `PNR_UNITS` are on it. sec_csr, sec_adapt and the THP
   build's sec_txhist were laid out before their last change and have not been run
   again, and sec_replica, sec_ffe and sec_ffe_thp have not yet been laid
-  out. The THP build has not been synthesized whole since the
-  present RTL, and the frozen-case gate-level run has not been repeated.
+  out. Neither build has been synthesized whole on the present RTL, so
+  the gate-level reset run is on an earlier netlist, and the frozen-case
+  gate-level run has not been repeated.
   The unit synthesis rows of sec_ffe at full size and of sec_adapt at full
   size and at its layout sizes in Measured results were run before those
   units' last changes.
