@@ -3392,6 +3392,10 @@ Where requests meet
    * - retrain, rate change or ``HALT`` while a precoder swap is armed
      - the armed swap is cancelled in the first cycle of INIT or IDLE and
        never starts
+   * - ``START``, ``HALT`` or rate change acting in ``T0(L)`` of an
+       EXCHANGE that passes
+     - INIT (IDLE) shows from ``T0(L) + 1`` in place of TRACK, so the armed
+       swap never starts and the arm is cancelled there
    * - ``ARM`` and the last beat of EXCHANGE
      - an ``ARM`` judged in cycle ``T0(L)`` or later is too late and the
        exchange fails. One judged in ``T0(L)`` answers SLAVEERROR when the
