@@ -136,10 +136,16 @@ $(addprefix test-,$(TOP_TESTS_LINK_TRIP)): test-%:
 # Runs that add nothing over a shorter one in make test: the short cable and
 # the early start at 200 MBd (short at 400, early at 400 and the mid cable at
 # 200 are run), -100 ppm at 200 MBd (+100 ppm at 200 and -100 ppm at 400 are
-# run) and the round trip between the best and the worst fraction. Each still
+# run) and the round trip between the best and the worst fraction. The THP
+# runs of the mid and long cable at 200 MBd, the short cable at 400, the
+# early start, -100 ppm and +100 ppm at 200 MBd are left out as well, because
+# their DFE runs are in make test and the THP start-up they add (EXCHANGE
+# and the precoder swap) runs in top_link_thp and its armed cases. Each still
 # runs by name and is a case of make link-sweep.
 TOP_TESTS_LINK_SWEPT := top_link_short_200 top_link_early_200 top_link_ppm_m100_200 \
-                        top_link_thp_short_200 top_link_thp_ppm_m100_200 top_link_trip_between
+                        top_link_thp_short_200 top_link_thp_ppm_m100_200 top_link_trip_between \
+                        top_link_thp_mid_200 top_link_thp_long_200 top_link_thp_short_400 \
+                        top_link_thp_early top_link_thp_ppm_m100 top_link_thp_ppm_200
 TESTS := $(filter-out $(TOP_TESTS_LINK_SWEPT),$(TESTS))
 
 # The full-size link run on to 50,000 master TRACK beats, its live echo and
