@@ -562,7 +562,8 @@ Top-level tests
        at most 1 % symbol errors on each pair in TRACK, as in ``top_link``.
        Both ports' traces are replayed through the model
      - in place; the long cable at 400 MBd failing (known issue);
-       top_link_thp_short_200 runs by name and in ``make link-sweep``,
+       top_link_thp_mid_200, top_link_thp_short_400, top_link_thp_long_200
+       and top_link_thp_short_200 run by name and in ``make link-sweep``,
        outside ``make test``
    * - top_link_thp_late_arm
      - THP build, the slave's swap armed only after EXCHANGE: ``ARM``
@@ -575,7 +576,7 @@ Top-level tests
      - as ``top_link_thp`` and ``top_link``, but the slave starts sampling 33
        codes earlier, where the restart tests' second start-up begins. Both
        ports must reach TRACK clean
-     - in place
+     - in place; top_link_thp_early runs by name, outside ``make test``
    * - top_link_late, top_link_thp_late, top_link_late_drift,
        top_link_thp_late_drift, top_link_early_200
      - ``top_link`` and ``top_link_thp`` with the slave starting half a
@@ -600,8 +601,9 @@ Top-level tests
        for the whole run. The line's flight time covers twice the drift of
        the longest run, so the far end has always sent what is sampled.
        The bounds are those of ``top_link`` and ``top_link_thp``
-     - in place; top_link_ppm_m100_200 and top_link_thp_ppm_m100_200 run
-       by name, outside ``make test``
+     - in place; top_link_ppm_m100_200, top_link_thp_ppm_m100,
+       top_link_thp_ppm_200 and top_link_thp_ppm_m100_200 run by name,
+       outside ``make test``
    * - ``make link-sweep`` (outside ``make test``)
      - the slave's start offset from -56 to 64 codes in steps of 8 at a
        whole-symbol round trip, and the round trip's fraction from 0 to 112

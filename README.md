@@ -170,8 +170,16 @@ nothing over a shorter one run by name (`make test-<name>`) and as cases of
 start at 200 MBd (`top_link_short_200`, `top_link_early_200`,
 `top_link_thp_short_200`), -100 ppm at 200 MBd (`top_link_ppm_m100_200`,
 `top_link_thp_ppm_m100_200`) and the round trip between the best and the
-worst fraction (`top_link_trip_between`). Their figures below are from
-runs by name.
+worst fraction (`top_link_trip_between`). Six THP linked runs whose DFE
+runs are in `make test` run by name only as well, to keep CI's time: the
+mid and long cable at 200 MBd, the short cable at 400 MBd, the early start,
+-100 ppm at 400 MBd and +100 ppm at 200 MBd (`top_link_thp_mid_200`,
+`top_link_thp_long_200`, `top_link_thp_short_400`, `top_link_thp_early`,
+`top_link_thp_ppm_m100`, `top_link_thp_ppm_200`). The THP start-up they add
+over the DFE runs (EXCHANGE and the armed precoder swap) runs in
+`top_link_thp` and its armed cases. The figures below of runs outside
+`make test` are from runs by name, the last of the six THP runs on the
+RTL before the armed-swap mends of sec_csr.
 
 ## Running
 
