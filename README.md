@@ -862,11 +862,21 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   line signal therefore runs on a set that is not the partner's in those
   tests. How much this costs them has not been measured.
 - CI with coverage, formal proofs and mutants is meant to take about half
-  an hour. A `.ci/run` of the present RTL took 8,328 s on the 8-core CI
-  machine, and earlier ones took 4,697 to 5,813 s. The model checks of the
-  linked runs are the largest share of `make test`, and the THP coverage
-  build simulates several times slower than the plain one (next entry),
-  which is why the long top tests run on plain builds.
+  an hour. A `.ci/run` of the tree before the long top tests moved to plain
+  builds took 8,328 s on the 8-core CI machine, and earlier ones took 4,697
+  to 5,813 s. The model checks of the linked runs are the largest share of
+  `make test`, and the THP coverage build simulates several times slower
+  than the plain one (next entry), which is why the long top tests run on
+  plain builds and six THP linked runs run by name only. No `.ci/run` of
+  the present tree has finished here: the one started ran the machine out
+  of memory beside a layout and test builds and was stopped in its test
+  stage. The coverage build has also slowed since an earlier tree for the
+  same test and simulated time (`make COVERAGE=1
+  test-top_thp_track_long_400`: 525 s of simulation CPU at the tree of the
+  4,868 s run, 1,084 s now; `make COVERAGE=1 test-top_startup_mid_400`:
+  173 s and 210 s), while the plain full-size THP build did not
+  (`make test-top_thp_frozen_mid_400_full`: 34 s and 32 s). The cause has
+  not been found.
 - Verilator 5.052 counts toggles of a signal wider than 64 bits with a bit
   loop that runs to the top of the signal for every changed 32-bit word.
   The loop is quadratic in the width, which is most of the THP coverage
