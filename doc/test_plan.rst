@@ -740,7 +740,7 @@ Top-level tests
        ``irq`` rise. A ``START`` acts in the cycle ``SWAP_PENDING`` falls at
        the earliest, and a ``HALT`` shows IDLE three cycles after it is
        taken, even while the swap runs
-     - in place; the ``START`` rows failing (known issue)
+     - in place
    * - top_thp_armed_sweep_commands_400, top_thp_armed_sweep_commands_200
      - the same rounds with a ``SWAP`` of class 1, 2 and 3 and an ``ARM`` in
        every cycle from T0(L) - 3 to T0(L) + 3. Every ``SWAP`` answers
@@ -752,7 +752,7 @@ Top-level tests
        the others. Receive shadow writes land up to T0(L) and answer
        SLAVEERROR while ``SWAP_PENDING`` is high, precoder and live writes
        are refused throughout, and a ``CAPTURE`` up to T0(L) sends its packet
-     - in place; failing in the model (known issue)
+     - in place
    * - top_thp_armed_sweep_rate_late, top_thp_armed_sweep_rate_early
      - ``AUTO_RETRAIN`` set and one ``CTRL`` write changing ``RATE`` per
        round, taking effect from T0(L) - 3 to T0(L) + 6 at 400 and 200 MBd.
@@ -761,7 +761,7 @@ Top-level tests
        from the cycle after it and the swap never starts. Accepted after,
        TRACK and the whole swap come first. The line follows every accepted
        change
-     - in place; top_thp_armed_sweep_rate_late failing (known issue)
+     - in place
    * - top_mse_rule
      - ``MSE_EQ_THRESH`` above ``MSE_DIV_THRESH`` diverges after
        ``DIV_COUNT`` decisions of TRACK, and with the rule kept
