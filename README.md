@@ -469,6 +469,7 @@ sec_slicer_lane has changed since its run in comments only.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
+| sec_csr (the management slave, register file, coefficient windows and swap control) | 16,774 | 2,422 | 54 % | +862.8 / +1,274.7 ps | +29.5 / +28.4 ps |
 | sec_fext_rebuild (`TAPS=4`, the partner precoder recursion of the THP build with its carry-save tail) | 18,016 | 2,243 | 51 % | +636.4 / +1,383.1 ps | +31.8 / +50.9 ps |
 | sec_train_fb (the training feedback filter of one pair at its 24 taps, THP build) | 20,323 | 2,644 | 50 % | +582.9 / +1,274.4 ps | +33.3 / +33.4 ps |
 | sec_slicer_bank (`DFE_TAPS=8`, the DFE coefficient banks, level tables and tail of one slicer pair) | 23,591 | 3,081 | 51 % | +173.4 / +897.2 ps | +36.8 / +39.5 ps |
@@ -485,16 +486,13 @@ sec_slicer_lane has changed since its run in comments only.
 | sec_ffe_pair (`TAPS=10 PRE=8`, one pair of the FFE: the 8 precursors, the main tap and one postcursor) | 35,074 | 4,332 | 51 % | +416.0 / +1,306.0 ps | +48.8 / +27.6 ps |
 | sec_train (`ECHO_TAPS=16 MONITORS=3`, the start-up sequencer with three pair monitors) | 31,893 | 3,759 | 51 % | +69.0 / +838.9 ps | +40.0 / +31.3 ps |
 
-The three rows below were laid out with the reset budget on the RTL before
-their units' last change and have not been run again: sec_csr now waits a
-`START` and refuses a rate change on the armed swap that starts in its
-cycle, sec_adapt brings out the decision marks that sec_diag counts, and
-the precoder inside the THP build's sec_txhist stores a shadow write in
-the cycle it arrives.
+The two rows below were laid out with the reset budget on the RTL before
+their units' last change and have not been run again: sec_adapt brings out
+the decision marks that sec_diag counts, and the precoder inside the THP
+build's sec_txhist stores a shadow write in the cycle it arrives.
 
 | Unit (sizes) | Cells | Area um2 | Utilization | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- | --- | --- |
-| sec_csr (the management slave, register file, coefficient windows and swap control) | 16,693 | 2,422 | 54 % | +676.6 / +1,218.7 ps | +29.2 / +23.6 ps |
 | sec_adapt (`VICTIMS=1` at the sizes above, the updates of one victim pair with its step rule, placed at 20 % for its 4,565 pins) | 24,155 | 3,215 | 22 % | +658.5 / +834.5 ps | +40.3 / +29.5 ps |
 | sec_txhist, THP build (`THP=1 SYM_W=10 ECHO_TAPS=16 NEXT_TAPS=8 THP_TAPS=2 ALIGN_BITS=1 LAG_BITS=4`, the transmit history with a two-tap precoder) | 30,325 | 3,708 | 51 % | +583.5 / +1,263.6 ps | +50.0 / +32.6 ps |
 
@@ -885,9 +883,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   above it. Bits of wide ports can therefore count as toggled when they
   never moved, so the port toggle figures above overstate what the tests
   toggle. By how much has not been measured over a whole coverage run.
-- The layout sign-off is not complete on the present RTL and SDC. Fifteen
-  of the 21 runs of `PNR_UNITS` are on it. sec_csr, sec_adapt and the THP
-  build's sec_txhist were laid out before their last change and have not been run
+- The layout sign-off is not complete on the present RTL and SDC. Sixteen
+  of the 21 runs of `PNR_UNITS` are on it. sec_adapt and the THP build's
+  sec_txhist were laid out before their last change and have not been run
   again, and sec_replica, sec_ffe and sec_ffe_thp have not yet been laid
   out. Neither build has been synthesized whole on the present RTL, so
   the gate-level reset run is on an earlier netlist, and the frozen-case
