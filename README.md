@@ -434,7 +434,7 @@ specification.
 | sec_adapt_group at full size with the step rule's scaled steps (RULE 1), worst setup slack | +542.7 ps, 30,811 cells, 3,504.9 um2 | `make synth UNIT=sec_adapt_group PARAMS="-set RULE=1"` |
 | sec_adapt_step (the step rule of one victim pair), worst setup slack | +1,391.7 ps, 3,313 cells, 413.5 um2 | `make synth UNIT=sec_adapt_step` |
 | sec_slicer_bank (one pair, 24 DFE taps) with dithered steps, worst setup slack | +303.8 ps, 44,565 cells, 5,660.8 um2 | `make synth UNIT=sec_slicer_bank` |
-| sec_csr (DFE build), worst setup slack | +1,111.5 ps, 16,693 cells, 2,260.7 um2 | `make synth UNIT=sec_csr` |
+| sec_csr (DFE build), worst setup slack (earlier RTL; the layout run's synthesis on the present RTL gives 16,774 cells) | +1,111.5 ps, 16,693 cells, 2,260.7 um2 | `make synth UNIT=sec_csr` |
 | sec_adapt at its layout sizes (one victim pair adapted), worst setup slack (earlier RTL) | not recorded, 24,341 cells after the synthesis step of an earlier layout run | `make pnr UNIT=sec_adapt` |
 | sec_train at its layout sizes (three pair monitors), worst setup slack | +203.0 ps, 31,893 cells, 3,700.2 um2 | `make synth UNIT=sec_train PARAMS="-set ECHO_TAPS=16 -set MONITORS=3"` |
 | sec_txhist, THP build, at its layout sizes (two precoder taps, one alignment bit, lags 0 to 15), worst setup slack | +900.6 ps, 30,126 cells, 3,615.6 um2 | `make synth UNIT=sec_txhist PARAMS="-set THP=1 -set SYM_W=10 -set ECHO_TAPS=16 -set NEXT_TAPS=8 -set THP_TAPS=2 -set ALIGN_BITS=1 -set LAG_BITS=4"` |
@@ -890,9 +890,9 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   out. Neither build has been synthesized whole on the present RTL, so
   the gate-level reset run is on an earlier netlist, and the frozen-case
   gate-level run has not been repeated.
-  The unit synthesis rows of sec_ffe at full size and of sec_adapt at full
-  size and at its layout sizes in Measured results were run before those
-  units' last changes.
+  The unit synthesis rows of sec_csr, of sec_ffe at full size and of
+  sec_adapt at full size and at its layout sizes in Measured results were
+  run before those units' last changes.
 - The wrappers sec_replica and sec_ffe have layout runs of their own
   (sec_replica, sec_ffe and sec_ffe_thp), which have not yet been laid out.
   sec_ffe keeps its four pairs at any size, so it runs at its smallest
