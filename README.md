@@ -935,6 +935,12 @@ Each failing test below is listed in `dv/known_failures.txt` and runs in
   model does. Dither and Initialization do not say which is right, so the
   design or the model is wrong and the specification must settle it. The
   reset step table never dithers the DFE (`top_retry_dfe_dither`).
+- The model opens the undefined adaptation window after a stretch of more
+  than one cycle without a beat at 200 MBd as well, which Clock, reset and
+  cadence does not call a fault, so the trace check compares less than it
+  could around such stretches. Its residual and decision spans after a
+  fault also reach a little past the window the specification gives
+  (dv/model/README.rst). Found by reading the model, not by a failing run.
 - Several bound checkers restate the logic they check, so a fault in that
   logic passes them, and the model traces and unit references are then the
   only check. This was found by reading the checkers, with no mutant run
